@@ -1,0 +1,201 @@
+Microarchitecture
+=================
+
+The slice has one clock and one synchronous active-low reset. Requests are
+queued per class in the front end and issued one a cycle into the tag
+pipeline. Its third stage (S3) takes every decision that orders accesses to
+one line, and broadcasts the outcome to every other unit on the S3 bus. The
+other units are queues and datapaths around that point. The top level
+``atc_slc`` only wires units together. Shared constants are in
+``rtl/atc_defs.vh``. A line address (``laddr``, 39 bits) is ``{tag, set}``,
+address bits [47:9]. The set index is ``laddr[SET_W-1:0]``. The downstream
+address of a line is ``{laddr, slice_id, 6'b0}``.
+
+Units
+-----
+
+=================  ===============================================================
+Module             Owns
+=================  ===============================================================
+``atc_frontend``   AR/AW/W acceptance, read tracker (64), write tracker (32),
+                   write data buffer (32 lines and strobes), per-ID order links,
+                   per-class queues, per-class return queues, issue arbiter,
+                   data write queue credits
+``atc_tagpipe``    S1 to S3, tag RAM, state RAM, same-set forwarding, S3
+                   decision, the replacement engine ``atc_repl``
+``atc_mshr``       32 MSHRs, address CAM, pending-way masks, line buffers with
+                   byte masks, fill requests, install requests, waiter counts
+``atc_data``       four data banks with SECDED, stages D1 to D4, data write
+                   queue, write-back buffer writes
+``atc_wbb``        write-back buffer (16), its CAM, downstream write requests
+``atc_memif``      downstream AR/R/AW/W/B
+``atc_resp``       per-entry response state, read reorder buffer, copy engine,
+                   R and B schedulers
+``atc_regs``       APB4 register file, counters, error log, init sweep
+=================  ===============================================================
+
+Pipeline timing
+---------------
+
+=======  ============================================================
+Cycle    Work
+=======  ============================================================
+A        Arbiter picks one operation, registered into ``iss_*``
+S1       Tag and state RAM read address is ``iss_laddr``'s set
+S2       RAM rows out, forwarded from the write in flight, tags
+         compared, MSHR and write-back buffer CAMs searched,
+         write data buffer read address presented
+S3       Decision, corrected for the operation one ahead, RAM rows
+         written, S3 bus valid, write data buffer data valid
+D1       Data bank read (set, way) and queued-write forwarding
+D2       Bank data registered
+D3       SECDED correction, read data to the responses unit
+D4       Partial-write merge and re-encode, every array write pushed
+         to the data write queue in S3 order
+=======  ============================================================
+
+An unloaded read hit is accepted at clock edge 0, issued at edge 1, and its
+data reaches the R output register at edge 7, so RVALID is seen in the eighth
+cycle after the AR handshake.
+
+Operations
+----------
+
+``iss_op`` is one of ``OP_READ``, ``OP_WRITE``, ``OP_INSTALL``, ``OP_MAINT``
+and ``OP_INIT``. ``iss_idx`` is the read tracker index, the write tracker
+index or the MSHR index. ``iss_laddr`` is the request's line (for
+``OP_INSTALL`` the front end drives zero and the tag pipeline takes the line
+from ``inst_lk_*``). ``iss_full`` marks a write whose 64 strobes are all set.
+
+S3 bus
+------
+
+Every signal below is combinational in S3 and sampled by its consumers at the
+end of the cycle. ``s3_valid`` is high once for every issued operation.
+
+=====================  =========================================================
+Signal                 Meaning
+=====================  =========================================================
+``s3_op``, ``s3_cls``  Operation, class
+``s3_laddr``           Line of the operation (the install's line for installs)
+``s3_idx``             Tracker index or MSHR index, as ``iss_idx``
+``s3_full``            Write with all strobes set
+``s3_kind``            ``KIND_HIT``: line valid in ``s3_way``.
+                       ``KIND_ALLOC``: miss, MSHR ``s3_mshr`` allocated with the
+                       reserved way ``s3_way`` (a read waits on it, a partial
+                       write merges its bytes into it).
+                       ``KIND_MERGE``: miss on a line pending in MSHR
+                       ``s3_mshr``; a read waits on it, a write merges bytes.
+                       ``KIND_FULL_WRITE``: full-line write miss, installed at
+                       once in ``s3_way`` as valid and dirty, no MSHR.
+                       ``KIND_BYPASS``: no eligible way. A read allocates bypass
+                       MSHR ``s3_mshr``. A write takes write-back buffer entry
+                       ``s3_wbb_idx`` with its strobes.
+                       ``KIND_RETURN``: nothing changed; the front end puts the
+                       request back at the head of its class and holds the class.
+                       ``KIND_INSTALL``: install of MSHR ``s3_idx`` in ``s3_way``
+                       (no way for a bypass MSHR). The entry leaves the CAM.
+                       ``KIND_OTHER``: maintenance and init rows.
+``s3_way``             Way of a hit, an allocation, a full write or an install
+``s3_mshr``            MSHR allocated or merged into
+``s3_evict``           An allocation or full write replaced a valid line
+``s3_evict_dirty``     That line was dirty; it goes to write-back buffer entry
+                       ``s3_wbb_idx``, read from the array in D1
+``s3_evict_laddr``     Line replaced
+``s3_wbb_idx``         Write-back buffer entry taken (dirty victim or bypassed
+                       write); the buffer's ``wbb_free_idx``
+``s3_inst_resp``       From the MSHR file, by ``s3_idx``: the fill status of an
+                       install. A non-OKAY install writes no tag.
+``s3_inst_dirty``      From the MSHR file: the entry holds merged write bytes
+``s3_inst_data``       From the MSHR file: the complete line of the install
+=====================  =========================================================
+
+A request returns (``KIND_RETURN``) when it needs an MSHR and its class may
+not allocate one (``mshr_free_valid`` low or ``mshr_alloc_ok[cls]`` low),
+when its line matches a write-back buffer entry, when a dirty victim or a
+bypassed write needs a write-back buffer entry and none is free for its class,
+or when a write misses on a line held by a bypass MSHR.
+
+Hazard rules
+------------
+
+* The MSHR CAM and pending masks read in S2 miss the effect of the operation
+  in S3 in the same cycle. S3 corrects them: an allocation by the previous
+  operation adds its line and way, an install by it removes its line.
+* Tag and state rows are forwarded into S2 from the row written in the
+  previous cycle, and S3 corrects for the row written by the operation one
+  ahead, so back-to-back operations on one set see each other.
+* MSHR entries enter and leave the CAM only in S3 (allocation and install).
+  Every MSHR, also a bypass MSHR or one whose fill failed, is retired by its
+  install operation. It stays allocated, and counted against its class, until
+  that install has passed S3 and its waiting reads have been copied.
+* Every data array write is pushed into the data write queue from D4, in S3
+  order. The D4 line of every write is forwarded into operations on the same
+  set and way in D1, D2 and D3, and a D1 read takes the newest queued write of
+  its set and way.
+* A write is not issued while an older write with the same ID to the same
+  line has not passed S3 without returning.
+* Installs are never held by a class hold. Maintenance and init requests come
+  from ``maint_req_*``. During the init sweep nothing else is issued.
+
+Interfaces
+----------
+
+Front end and tag pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``iss_*`` is registered in the front end. ``wdb_rd_en``/``wdb_rd_idx`` are
+driven by the tag pipeline in S2 for a write, and ``wdb_rd_data``/
+``wdb_rd_strb`` are valid in the next cycle (S3). The MSHR file and the data
+unit take the write data from there. ``inst_grant_valid``/``inst_grant_idx``
+are combinational from the arbiter in cycle A, so the MSHR file never offers a
+granted install again. ``inst_req[c]`` with ``inst_req_idx[c*5 +: 5]`` offers
+one complete MSHR of class ``c``.
+
+``dwq_credit_ret`` (0 to 2 a cycle) returns data write queue credits. Every
+``OP_WRITE`` and ``OP_INSTALL`` takes one credit at issue. The data unit
+returns it when the operation's array write drains into a bank, or at D4 when
+the operation writes nothing (return, merge, bypass, failed or bypass
+install). ``dwq_drain_req`` asks the arbiter to leave the next slot empty.
+
+``hold_release`` pulses when any MSHR or write-back buffer entry frees. A held
+class retries its returned requests after it.
+
+Lookups
+~~~~~~~
+
+``s2_lk_laddr`` is the S2 line. The MSHR file answers combinationally with
+``mshr_lk_hit``/``mshr_lk_idx``/``mshr_lk_bypass`` and ``mshr_lk_pend``, the
+reserved ways of that set. ``inst_lk_idx`` (S1, from ``iss_idx``) returns the
+install's line, way and bypass flag. ``mshr_free_valid``/``mshr_free_idx``
+name an entry that an allocation may take in this cycle, and
+``mshr_alloc_ok[c]`` says whether class ``c`` may allocate under its quota.
+The write-back buffer answers ``wbb_lk_hit``/``wbb_lk_idx`` (newest entry of
+the line)/``wbb_lk_full``, and offers ``wbb_free_valid``/``wbb_free_idx``
+with ``wbb_alloc_ok[c]`` under the class cap.
+
+Fill and write-back
+~~~~~~~~~~~~~~~~~~~
+
+The MSHR file asks for fills on ``fill_req_*`` (valid/ready). The memory
+manager returns beats on ``fill_*`` with the MSHR index, the beat number and
+the response, in any order between MSHRs. Fill beats never overwrite bytes
+that a write merged. The write-back buffer asks for downstream writes on
+``wb_req_*``; the memory manager reads its beats on ``wb_rd_*`` (data one
+cycle after the request) and reports each B on ``wb_done_*``. A bypassed
+write's B is passed on as ``wbb_bdone_*``.
+
+Responses
+~~~~~~~~~
+
+The front end reports every accepted request on ``rd_alloc_*``/
+``wr_alloc_*`` (``*_err`` non-zero for a burst or a slice mismatch, the
+response to give) and keeps the per-ID order. ``rd_head``/``wr_head`` mark
+entries whose older same-ID entries have all been sent. The responses unit
+reports ``rd_sent``/``wr_sent`` when an entry's response (its last beat) has
+entered the output register, which frees the entry and makes its successor
+head in the next cycle. Read data arrives from D3 (``d3_rd_*``) or is copied
+from a complete MSHR (``mshr_done``, ``copy_rd_*``, ``copy_done_*``). Write
+completions arrive from D4 (``d4_wr_*``), from installs on the S3 bus (writes
+that merged into that MSHR, with the install's status) and from the
+write-back buffer (``wbb_bdone_*``).
