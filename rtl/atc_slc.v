@@ -408,7 +408,9 @@ module atc_slc #(
   );
 
   // MSHR file
-  atc_mshr u_mshr (
+  atc_mshr #(
+      .SET_W(SET_W)
+  ) u_mshr (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg_mshr_reserve(cfg_mshr_reserve),

@@ -1,0 +1,375 @@
+Interface specification
+=======================
+
+atacamite-slc is one slice of a memory-side system cache. It holds 1 MiB in
+1024 sets of 16 ways with 64-byte lines, takes whole-line requests from an
+AXI4 subordinate port, and sends misses and write-backs to the memory
+controller on an AXI4 manager port. Sixteen requester classes, carried on
+ARUSER and AWUSER, share the slice. Each class has its own way mask, its own
+MSHR quota and its own counters. Software configures the slice through an
+APB4 port. This document is what verification works from: it states what is
+seen at the ports and registers, and the outcome wherever requests meet on
+one line or one resource.
+
+Parameters
+----------
+
+=========  ==========  ====================================================
+Name       Default     Meaning
+=========  ==========  ====================================================
+``SET_W``  10          log2 of the set count. 10 gives the full 1 MiB slice,
+                       7 gives the 128 KiB build used for layout.
+=========  ==========  ====================================================
+
+Ways (16), classes (16), MSHRs (32), read trackers (64), write trackers (32)
+and write-back buffer entries (16) are fixed.
+
+Addresses
+---------
+
+==============  ====================  ======================================
+Bits            Field                 Use
+==============  ====================  ======================================
+[5:0]           line offset           ignored, requests are whole lines
+[8:6]           slice                 must equal ``slice_id``
+[SET_W+8:9]     set                   selects the set
+[47:SET_W+9]    tag                   stored in the tag array
+==============  ====================  ======================================
+
+The line address ``laddr`` is bits [47:9]. Downstream, a line is addressed as
+``{laddr, slice_id, 6'b0}``.
+
+Ports
+-----
+
+All signals are synchronous to ``clk``. ``rst_n`` is a synchronous,
+active-low reset of the whole slice.
+
+==================  =====  ==================================================
+Port                Dir    Description
+==================  =====  ==================================================
+``clk``             in     Clock, about 360 MHz
+``rst_n``           in     Synchronous reset, active low
+``slice_id[2:0]``   in     Static strap, the value of address bits [8:6]
+                           that this slice serves
+``irq``             out    Level interrupt, ``IRQ_STATUS & IRQ_MASK`` non-zero
+``s_axi_*``         AXI4   Subordinate: 512-bit data, 48-bit address, 8-bit
+                           ID, 4-bit ARUSER/AWUSER (the class). Channels AR,
+                           R, AW, W, B with the usual signals. ARLOCK,
+                           ARCACHE, ARPROT, ARQOS and their AW counterparts
+                           are accepted and ignored.
+``m_axi_*``         AXI4   Manager: 256-bit data, 48-bit address, 5-bit ID
+``s_apb_*``         APB4   Completer: 12-bit address, 32-bit data, PSTRB,
+                           PPROT (ignored), PREADY, PSLVERR
+==================  =====  ==================================================
+
+Reset and initialization
+------------------------
+
+While ``rst_n`` is low, ARREADY, AWREADY, WREADY, RVALID, BVALID, ARVALID,
+AWVALID, WVALID and PREADY are low, and ``irq`` is low. A reset abandons every
+transaction in flight on both AXI ports, so the requesters and the memory
+controller must be reset together with the slice. There is no other reset
+domain.
+
+After ``rst_n`` rises the slice sweeps every set to invalid, which takes one
+cycle per set plus a few cycles of pipeline (about 1040 cycles at full size,
+140 in the 128 KiB build). During the sweep ARREADY, AWREADY and WREADY stay
+low. They may rise in the first cycle after ``STATUS.READY`` is set, and a
+request presented then is accepted. The APB port is served from the first
+cycle after reset, during the sweep as well. Register writes during the sweep
+take effect normally.
+
+Upstream requests
+-----------------
+
+Requests are single-beat whole lines (AxLEN = 0). The slice accepts one AR
+and one AW per cycle while it has a free read tracker (64) or write tracker
+(32). W beats are accepted in AW order, only after their AW (WREADY may wait
+for the matching AW).
+
+* A read returns the whole 64-byte line in one beat, byte ``i`` of the line
+  on RDATA[8i+7:8i], whatever ARSIZE and the low address bits are.
+* A write updates byte ``i`` of the line from WDATA[8i+7:8i] where
+  WSTRB[i] is set, whatever AWSIZE and the low address bits are. A write with
+  no strobe set changes nothing and is answered normally.
+* A request with AxLEN > 0 is answered SLVERR and never reaches the cache. A
+  read gets ARLEN + 1 beats with RRESP SLVERR and RLAST on the last. A write
+  has all its AWLEN + 1 W beats accepted and discarded, then one B with
+  SLVERR.
+* Otherwise a request whose address bits [8:6] differ from ``slice_id`` is
+  answered DECERR (one R beat, or one B after its one W beat) and changes
+  nothing.
+* ARBURST and AWBURST are ignored.
+
+Responses
+~~~~~~~~~
+
+=========  =================================================================
+Response   When
+=========  =================================================================
+OKAY       normal completion
+SLVERR     burst request; read of a line with an uncorrectable data word; read
+           or partial write whose fill from memory returned an error; read of
+           a poisoned line; partial write that lands in an uncorrectable word
+DECERR     slice mismatch
+=========  =================================================================
+
+Read data returned with SLVERR is undefined. A write answered SLVERR because
+its fill failed has not been applied. A partial write answered SLVERR because
+it landed in an uncorrectable word has had its bytes written, and the word
+stays uncorrectable.
+
+Ordering
+--------
+
+Responses on one channel with the same ID are returned in acceptance order.
+Responses with different IDs may be returned in any order. Reads and writes
+are not ordered against each other by ID.
+
+Data seen by a read:
+
+* A read returns, for every byte, the value of the latest write to that byte
+  whose B was sent before the read's AR handshake, or of any write to that
+  byte that is in flight at the same time (AW accepted, B not yet sent at the
+  read's AR handshake, or accepted after it but before the read's R). With
+  one requester that waits for each response before the next request, the
+  result is exact.
+* Two writes with the same ID to the same line are applied in acceptance
+  order. Two writes with different IDs that are in flight at the same time
+  and overlap are applied in an order that is free, and each byte ends with
+  the value of one of them.
+
+Every read returns the latest write to its bytes through eviction, the
+write-back buffer and refill. Memory seen downstream receives the slice's
+dirty data in write order per line.
+
+Cache behaviour
+---------------
+
+Classes and way masks
+~~~~~~~~~~~~~~~~~~~~~
+
+The class of a request is ARUSER or AWUSER. Any class may hit on a line in
+any way. A class allocates new lines only in the ways set in its way mask
+(``WAY_MASK[c]``, reset 0xFFFF), and never in a way that is reserved for a
+pending fill. These are the class's eligible ways in a set.
+
+Lookups
+~~~~~~~
+
+Each request is looked up once. The outcomes are:
+
+=============  ==============================================================
+Outcome        Condition and action
+=============  ==============================================================
+hit            The line is valid in a way. A read returns it, a write updates
+               it and marks it dirty. The way is promoted.
+merge          The line is waiting for a fill in an MSHR. A read waits for
+               the fill, a write merges its bytes into the pending line. The
+               reserved way, if any, is promoted as on a hit. Counted as a
+               miss.
+allocate       Otherwise, with an eligible way: the victim is chosen and
+               replaced, an MSHR is taken and the line is fetched. A partial
+               write merges its bytes into the fetched line. Counted as a
+               miss.
+full write     A write with all 64 strobes set that misses is installed at
+               once in the victim way, valid and dirty, without a fetch.
+               Counted as a miss.
+bypass         No eligible way (a zero way mask, every eligible way reserved,
+               or under PDP every eligible way protected). A read is fetched
+               into an MSHR without a way and answered from it. A write is
+               sent to memory with its strobes, and its B follows memory's B.
+               Counted as a miss and as a bypass.
+=============  ==============================================================
+
+A line is in at most one way and in at most one MSHR. A way reserved for a
+pending fill is never chosen as a victim.
+
+When a victim way holds a valid line, that line is evicted (counted as an
+eviction of the class that allocated). A dirty victim is written to memory
+through the write-back buffer. A read or write of a line that sits in the
+write-back buffer is a miss. A request that cannot proceed because a
+resource is busy (no MSHR under its class quota, no write-back buffer entry
+for a dirty victim or a bypassed write under the class cap, its line still in
+the write-back buffer, or a write to a line held by a bypass MSHR) waits in
+the slice and is looked up again later. It is counted only once, when its
+lookup finally completes. While one class waits, other classes proceed.
+
+Victim choice
+~~~~~~~~~~~~~
+
+Among the eligible ways, an invalid way is taken first, the lowest index
+first. Otherwise the policy chooses, and ties go to the lowest way index.
+The replacement state of a set is updated once per lookup, in lookup order,
+and never by a fill's arrival, so with one requester that waits for each
+response the victim of every allocation can be predicted exactly.
+
+LRU
+~~~
+
+Each set keeps a rank from 0 (most recently used) to 15 for every way, a
+permutation of 0 to 15 over all 16 ways of the set. After the init sweep, way
+``w`` has rank ``w``. A hit, a merge into a reserved way, an allocation and a
+full write set the way's rank to 0 and add one to the rank of every way whose
+rank was below the old rank. The victim is the eligible way with the largest
+rank. Because ranks span all ways, another class's accesses never change the
+order among one class's ways.
+
+Other policies
+~~~~~~~~~~~~~~
+
+SRRIP, BRRIP, DRRIP and PDP follow the policy specification (Recency-Based
+Cache Replacement Policies, sections on SRRIP, BRRIP and PDP). The slice's
+exact parameters are given here when those policies are enabled in the RTL;
+``CTRL.POLICY`` accepts only LRU until then.
+
+Errors
+~~~~~~
+
+Data words are protected by SECDED (72,64). A single-bit error is corrected on
+every read and counted in ``ECC_CORR``. A read of a line with an uncorrectable
+word is answered SLVERR and counted in ``ECC_UNCORR``, and the first error's
+line is kept in ``ERR_ADDR``. A fill answered SLVERR or DECERR by memory is
+not installed: every read waiting for it gets SLVERR and every write merged
+into it gets SLVERR, and ``IRQ_STATUS.FILL_ERR`` is set. A write-back answered
+with an error sets ``IRQ_STATUS.WB_ERR``.
+
+Errors can be injected for test through ``ERR_INJECT``: the next line written
+into the data array (by a write, a full write or a fill) stores word
+``WORD`` with data bit 0 flipped (single) or data bits 0 and 1 flipped
+(double).
+
+Downstream port
+---------------
+
+=================  ==========================================================
+Transaction        Form
+=================  ==========================================================
+Line fetch         AR with ARID = MSHR index (0 to 31), ARLEN 1, ARSIZE 5
+                   (32 bytes), ARBURST INCR, ARCACHE 0b0011; beat 0 carries
+                   bytes 0 to 31 of the line
+Write-back         AW with AWID = buffer index (0 to 15), AWLEN 1, AWSIZE 5,
+                   AWBURST INCR, AWCACHE 0b0011; two W beats with WSTRB, WLAST
+                   on the second. A dirty victim has every strobe set, a
+                   bypassed write has its own strobes.
+=================  ==========================================================
+
+At most 32 fetches and 16 write-backs are outstanding. Read data may return
+in any order between IDs, and beats of different IDs may interleave. RREADY
+and BREADY are always high. For one line, a write-back is not issued while an
+older write-back of that line has no B, and no fetch of a line is issued
+while that line is in the write-back buffer.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Reads of undefined addresses
+return zero with PSLVERR. Writes to undefined addresses and to read-only
+registers are ignored and answered PSLVERR. PSTRB must be all ones on writes;
+other strobes give PSLVERR and no write. Every access completes with PREADY
+high in its access phase (no wait states).
+
+============  =================  ======  ========  ============================
+Offset        Name               Access  Reset     Fields
+============  =================  ======  ========  ============================
+0x000         ID                 RO      0x41544301 Identification
+0x004         CONFIG             RO      see text  [3:0] SET_W, [12:8] ways - 1,
+                                                    [20:16] MSHRs - 1,
+                                                    [27:24] classes - 1
+0x008         CTRL               RW      0         [2:0] POLICY, [8] QUIESCE
+0x00C         STATUS             RO      0         [0] READY, [1] IDLE,
+                                                    [2] STATE_RESET, [3]
+                                                    MAINT_BUSY
+0x010         IRQ_STATUS         W1C     0         [0] MAINT_DONE, [1]
+                                                    ECC_CORR, [2] ECC_UNCORR,
+                                                    [3] FILL_ERR, [4] WB_ERR,
+                                                    [5] POISON_LOST
+0x014         IRQ_MASK           RW      0         same bits as IRQ_STATUS
+0x018         EPSILON            RW      1         [1:0] 0: 1/16, 1: 1/32,
+                                                    2: 1/64, 3: 1/128
+0x01C         PDP_CFG            RW      see text  [3:0] COVER (sixteenths,
+                                                    reset 14), [31:16] EPOCH
+0x020         WB_CAP             RW      8         [4:0] write-back entries a
+                                                    class may hold, 1 to 16
+0x024         MAINT_CMD          RW      0         [1:0] OP, [4] RANGE,
+                                                    [31] START
+0x028         MAINT_SETWAY       RW      0         [15:0] set, [19:16] way
+0x02C         MAINT_ADDR_LO      RW      0         [31:6] first line address
+0x030         MAINT_ADDR_HI      RW      0         [15:0] address bits [47:32]
+0x034         MAINT_COUNT        RW      0         lines in the range
+0x040         ECC_CORR           RW      0         corrected words (write clears)
+0x044         ECC_UNCORR         RW      0         uncorrectable reads (write
+                                                    clears)
+0x048         ERR_ADDR_LO        RO      0         [31:0] address bits of the
+                                                    first error's line
+0x04C         ERR_ADDR_HI        RO      0         [15:0] address bits [47:32],
+                                                    [31] VALID (write 1 to
+                                                    ERR_ADDR_HI clears)
+0x058         ERR_INJECT         RW      0         [0] SINGLE, [1] DOUBLE,
+                                                    [6:4] WORD; SINGLE and
+                                                    DOUBLE clear when used
+0x100 + 4c    WAY_MASK[c]        RW      0xFFFF    [15:0] ways class c may
+                                                    allocate in
+0x140 + 4c    MSHR_QUOTA[c]      RW      see text  [5:0] RESERVE (reset 1),
+                                                    [13:8] MAX (reset 16)
+0x200 + 16c   HIT[c]             RW      0         hits of class c
+0x204 + 16c   MISS[c]            RW      0         misses of class c
+0x208 + 16c   BYPASS[c]          RW      0         bypasses of class c
+0x20C + 16c   EVICT[c]           RW      0         valid lines class c replaced
+============  =================  ======  ========  ============================
+
+Notes on the registers:
+
+* ``CONFIG`` reads 0x0F1F0F0A at full size and 0x0F1F0F07 in the 128 KiB
+  build.
+* ``STATUS.READY`` is set when the init sweep after reset has finished.
+  ``STATUS.IDLE`` is set when no request is in the slice (trackers, pipeline,
+  MSHRs and write-back buffer empty).
+* Counters count lookups that complete, once each, and wrap at 2^32. Any
+  write clears a counter. A hit counts in ``HIT``. Every other completed
+  lookup of a read or write counts in ``MISS``, and a bypass also in
+  ``BYPASS``. ``EVICT`` counts valid victims (clean or dirty).
+* ``MSHR_QUOTA``: class c may take an MSHR while it holds fewer than MAX, and
+  either fewer than RESERVE or there are more free MSHRs than the unused
+  reserves of all classes together. A write that would make MAX zero, RESERVE
+  larger than MAX, or the sum of all RESERVE fields larger than 31 is refused
+  with PSLVERR and changes nothing.
+* ``WAY_MASK`` may be zero: every miss of that class then bypasses.
+* ``CTRL.POLICY`` may only change while ``CTRL.QUIESCE`` is set and
+  ``STATUS.IDLE`` reads 1; any other write of a new value is refused with
+  PSLVERR. Values other than those implemented are refused with PSLVERR.
+* ``PDP_CFG`` resets to 0x1000000E (EPOCH 4096, COVER 14).
+* Fields marked as maintenance, quiesce, poison and the policy parameters
+  are described with their features; until a feature is built its
+  register bits read as written and have no effect.
+
+Lookup trace
+------------
+
+For verification the top level ``atc_slc`` carries the outcome of every
+lookup as internal signals, valid in the cycle where ``s3_valid`` is high.
+Testbenches may observe these by hierarchical reference; they are not ports.
+
+====================  ==========================================================
+Signal                Meaning
+====================  ==========================================================
+``s3_valid``          One lookup completes this cycle
+``s3_op``             0 read, 1 write, 2 fill install, 3 maintenance, 4 init
+``s3_cls``            Class
+``s3_laddr``          Line address, bits [47:9]
+``s3_kind``           0 hit, 1 allocate, 2 merge, 3 full write, 4 bypass,
+                      5 waits and is looked up again (not a completion),
+                      6 install, 7 other
+``s3_way``            Way of a hit, an allocation, a full write or an install
+``s3_evict``          The allocation or full write replaced a valid line
+``s3_evict_dirty``    That line was dirty and is written back
+``s3_evict_laddr``    The replaced line
+====================  ==========================================================
+
+Performance
+-----------
+
+An unloaded read hit takes at most 10 cycles from the AR handshake to the R
+handshake with RREADY high (8 in this design). With all-hit reads from
+several classes and no backpressure, one read is served per cycle.
