@@ -195,7 +195,11 @@ entries whose older same-ID entries have all been sent. The responses unit
 reports ``rd_sent``/``wr_sent`` when an entry's response (its last beat) has
 entered the output register, which frees the entry and makes its successor
 head in the next cycle. Read data arrives from D3 (``d3_rd_*``) or is copied
-from a complete MSHR (``mshr_done``, ``copy_rd_*``, ``copy_done_*``). Write
+from an MSHR (``mshr_done``, ``copy_rd_*``, ``copy_done_*``). An MSHR
+raises ``mshr_done`` only once its install has passed S3. Reads are therefore
+answered after the line is visible in the tag array, so a requester that
+waits for each response before the next request always finds its line
+installed, and every lookup outcome can be predicted exactly. Write
 completions arrive from D4 (``d4_wr_*``), from installs on the S3 bus (writes
 that merged into that MSHR, with the install's status) and from the
 write-back buffer (``wbb_bdone_*``).

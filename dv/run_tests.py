@@ -1,0 +1,127 @@
+#!/usr/bin/env python3
+"""Run the tests of a list with one simulator command and summarize them."""
+
+import argparse
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+
+def read_list(path):
+    tests = []
+    with open(path) as handle:
+        for raw in handle:
+            line = raw.split("#", 1)[0].strip()
+            if line:
+                words = line.split()
+                tests.append((words[0], words[1:]))
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for raw in handle:
+                line = raw.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--known", default="")
+    parser.add_argument("--logdir", required=True)
+    parser.add_argument("--label", default="sim")
+    parser.add_argument("--only", default="")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("command", nargs=argparse.REMAINDER,
+                        help="command; {test} {args} {seed} {setw} {log} are replaced")
+    opts = parser.parse_args()
+    template = " ".join(opts.command).lstrip("- ")
+    tests = read_list(opts.list)
+    if opts.only:
+        wanted = set(opts.only.split(","))
+        tests = [t for t in tests if t[0] in wanted]
+    known = read_known(opts.known)
+    os.makedirs(opts.logdir, exist_ok=True)
+    if not tests:
+        print(f"{opts.label}: no tests selected")
+        return 1
+
+    running = []
+    results = {}
+    pending = list(tests)
+
+    def launch(name, args):
+        seed = "1"
+        setw = "7"
+        plusargs = []
+        for word in args:
+            if word.startswith("@"):
+                setw = word[1:]
+                continue
+            if word.startswith("+SEED="):
+                seed = word.split("=", 1)[1]
+            plusargs.append(word)
+        args = plusargs
+        log = os.path.join(opts.logdir, f"{name}.log")
+        command = template.format(test=name, args=" ".join(args), seed=seed,
+                                   setw=setw, log=log)
+        handle = open(log, "w")
+        handle.write(f"# {command}\n")
+        handle.flush()
+        proc = subprocess.Popen(command, shell=True, stdout=handle,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        return (name, proc, handle, log, time.time())
+
+    while pending or running:
+        while pending and len(running) < opts.jobs:
+            name, args = pending.pop(0)
+            running.append(launch(name, args))
+        still = []
+        for name, proc, handle, log, start in running:
+            code = proc.poll()
+            if code is None and time.time() - start > opts.timeout:
+                os.killpg(proc.pid, 9)
+                proc.wait()
+                code = "timeout"
+            if code is None:
+                still.append((name, proc, handle, log, start))
+                continue
+            handle.close()
+            text = open(log, errors="replace").read()
+            passed = (code == 0 and f"TEST {name} PASSED" in text
+                      and "ERROR" not in text.replace("ERRORS: 0", ""))
+            results[name] = (passed, code, time.time() - start, log)
+        running = still
+        time.sleep(0.2)
+
+    n_pass = n_fail = n_known = 0
+    for name, _ in tests:
+        passed, code, seconds, log = results[name]
+        if passed:
+            state = "PASS"
+            n_pass += 1
+            if name in known:
+                state = "PASS (listed as a known issue: remove it from the list)"
+        elif name in known:
+            state = f"KNOWN FAIL ({known[name]})"
+            n_known += 1
+        else:
+            state = f"FAIL (exit {code}, see {log})"
+            n_fail += 1
+        print(f"{opts.label}: {name:28s} {state} [{seconds:.1f} s]")
+    print(f"{opts.label}: {n_known} known failures listed in the known-issues list")
+    print(f"{opts.label}: {n_pass} passed, {n_fail} failed")
+    return 0 if n_fail == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
