@@ -1,0 +1,19 @@
+# Commands of the team's own simulator and synthesis tools.
+# The Makefile calls these through the variables below and never by name.
+
+EVENT_SIM ?= poppy
+SYNTH_TOOL ?= gatesyn
+EQUIV_TOOL ?= eqcheck
+ROUTER ?= laypnr
+
+# Event-driven simulation: compile and run one test, DUT from a random
+# two-state start, assertions on
+EVENT_SIM_RUN = $(EVENT_SIM) sim --timescale 1ns/1ps -Irtl -Idv/model -Idv/tb \
+	-GSET_W={setw} -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top tb_slc \
+	--seed {seed} --two-state=random:{seed} --two-state-module atc_slc \
+	+TEST={test} {args}
+
+# Elaboration checks for the elab target
+ELAB_RUN = $(SYNTH_TOOL) lint --top atc_slc --rules chip --no-latches -Irtl
+
+SYNTH_RUN = @echo "synth: not set up yet"; false
