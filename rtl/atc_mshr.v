@@ -1,0 +1,399 @@
+// MSHR file: 32 miss entries with an address CAM, line buffers and quotas.
+// Entries are allocated, merged into and installed from the S3 bus, ask the
+// memory manager for their fill in allocation order, and offer their install
+// to the arbiter once both beats are in. The tag pipeline searches the CAM in
+// S2 for merges and for the ways still reserved in a set.
+
+module atc_mshr #(
+    parameter SET_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Class quotas
+    input wire [95:0] cfg_mshr_reserve,
+    input wire [95:0] cfg_mshr_max,
+
+    // Install lookup in S1
+    input  wire [ 4:0] inst_lk_idx,
+    output wire [38:0] inst_lk_laddr,
+    output wire [ 3:0] inst_lk_way,
+    output wire        inst_lk_bypass,
+
+    // Lookup in S2
+    input  wire [38:0] s2_lk_laddr,
+    output reg         mshr_lk_hit,
+    output reg  [ 4:0] mshr_lk_idx,
+    output reg         mshr_lk_bypass,
+    output reg  [15:0] mshr_lk_pend,
+    output reg         mshr_free_valid,
+    output reg  [ 4:0] mshr_free_idx,
+    output reg  [15:0] mshr_alloc_ok,
+
+    // S3 bus
+    input wire         s3_valid,
+    input wire [  2:0] s3_op,
+    input wire [  3:0] s3_cls,
+    input wire [ 38:0] s3_laddr,
+    // The top bit only matters for tracker indices
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  5:0] s3_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  2:0] s3_kind,
+    input wire [  3:0] s3_way,
+    input wire [  4:0] s3_mshr,
+    input wire [511:0] wdb_rd_data,
+    input wire [ 63:0] wdb_rd_strb,
+
+    // Install data in S3
+    output wire [  1:0] s3_inst_resp,
+    output wire         s3_inst_dirty,
+    output wire [511:0] s3_inst_data,
+
+    // Install offers
+    output reg  [15:0] inst_req,
+    output reg  [79:0] inst_req_idx,
+    input  wire        inst_grant_valid,
+    input  wire [ 4:0] inst_grant_idx,
+
+    // Fill requests and beats
+    output wire         fill_req_valid,
+    input  wire         fill_req_ready,
+    output wire [  4:0] fill_req_idx,
+    output wire [ 38:0] fill_req_laddr,
+    input  wire         fill_valid,
+    input  wire [  4:0] fill_idx,
+    input  wire         fill_beat,
+    input  wire [255:0] fill_data,
+    input  wire [  1:0] fill_resp,
+
+    // Completed lines and copies
+    output wire [ 31:0] mshr_done,
+    output wire [ 63:0] mshr_status,
+    input  wire [  4:0] copy_rd_idx,
+    output wire [511:0] copy_rd_data,
+    input  wire         copy_done_valid,
+    input  wire [  4:0] copy_done_idx,
+
+    output wire        fill_err_evt,
+    output wire [38:0] fill_err_laddr,
+    output wire        mshr_freed,
+    output wire        mshr_idle
+);
+
+  // Only part of the shared constants is used in this module
+  /* verilator lint_off UNUSEDPARAM */
+  `include "atc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam QUOTA_W = 6;
+  localparam CNT_W = MSHR_W + 1;
+  localparam NEED_W = QUOTA_W + CLS_W;
+  localparam WAIT_W = RD_TRK_W + 1;
+
+  // S3 events
+  wire s3_alloc;
+  wire s3_merge;
+  wire s3_join;
+  wire s3_install;
+  wire [MSHR_W-1:0] install_idx;
+
+  assign s3_alloc = s3_valid & ((s3_kind == KIND_ALLOC) | ((s3_kind == KIND_BYPASS) & (s3_op == OP_READ)));
+  assign s3_merge = s3_valid & (s3_kind == KIND_MERGE);
+  assign s3_join = s3_alloc | s3_merge;
+  assign s3_install = s3_valid & (s3_kind == KIND_INSTALL);
+  assign install_idx = s3_idx[MSHR_W-1:0];
+
+  // Entries
+  wire [           MSHRS-1:0] entry_valid;
+  wire [           MSHRS-1:0] entry_cam;
+  wire [   MSHRS*LADDR_W-1:0] entry_laddr;
+  wire [     MSHRS*CLS_W-1:0] entry_cls;
+  wire [     MSHRS*WAY_W-1:0] entry_way;
+  wire [           MSHRS-1:0] entry_bypass;
+  // Fill progress, install and waiter state are read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           MSHRS-1:0] entry_fill_requested;
+  wire [MSHRS*FILL_BEATS-1:0] entry_beats;
+  wire [           MSHRS-1:0] entry_installed;
+  wire [    MSHRS*WAIT_W-1:0] entry_waiters;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [           MSHRS-1:0] entry_complete;
+  wire [         MSHRS*2-1:0] entry_status;
+  wire [           MSHRS-1:0] entry_granted;
+  wire [           MSHRS-1:0] entry_dirty;
+  wire [    MSHRS*LINE_W-1:0] entry_line;
+  wire [           MSHRS-1:0] entry_free;
+
+  wire                        fill_req_fire;
+
+  genvar m;
+  generate
+    for (m = 0; m < MSHRS; m = m + 1) begin : g_entry
+      wire target;
+      assign target = (s3_mshr == m);
+
+      atc_mshr_entry u_entry (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .alloc_en      (s3_alloc & target),
+          .alloc_laddr   (s3_laddr),
+          .alloc_cls     (s3_cls),
+          .alloc_way     (s3_way),
+          .alloc_bypass  (s3_kind == KIND_BYPASS),
+          .read_en       (s3_join & target & (s3_op == OP_READ)),
+          .write_en      (s3_join & target & (s3_op == OP_WRITE)),
+          .write_data    (wdb_rd_data),
+          .write_strb    (wdb_rd_strb),
+          .install_en    (s3_install & (install_idx == m)),
+          .grant_en      (inst_grant_valid & (inst_grant_idx == m)),
+          .fill_req_en   (fill_req_fire & (fill_req_idx == m)),
+          .fill_en       (fill_valid & (fill_idx == m)),
+          .fill_beat     (fill_beat),
+          .fill_data     (fill_data),
+          .fill_resp     (fill_resp),
+          .copy_en       (copy_done_valid & (copy_done_idx == m)),
+          .valid         (entry_valid[m]),
+          .in_cam        (entry_cam[m]),
+          .laddr         (entry_laddr[m*LADDR_W+:LADDR_W]),
+          .cls           (entry_cls[m*CLS_W+:CLS_W]),
+          .way           (entry_way[m*WAY_W+:WAY_W]),
+          .bypass        (entry_bypass[m]),
+          .fill_requested(entry_fill_requested[m]),
+          .beats         (entry_beats[m*FILL_BEATS+:FILL_BEATS]),
+          .complete      (entry_complete[m]),
+          .status        (entry_status[m*2+:2]),
+          .granted       (entry_granted[m]),
+          .installed     (entry_installed[m]),
+          .waiters       (entry_waiters[m*WAIT_W+:WAIT_W]),
+          .dirty         (entry_dirty[m]),
+          .line          (entry_line[m*LINE_W+:LINE_W]),
+          .free_now      (entry_free[m])
+      );
+    end
+  endgenerate
+
+  // CAM search
+  // Hits compare the whole line address. Pending ways only need the set.
+  always @* begin : cam_search
+    integer i;
+    mshr_lk_hit = 1'b0;
+    mshr_lk_idx = {MSHR_W{1'b0}};
+    mshr_lk_bypass = 1'b0;
+    mshr_lk_pend = {WAYS{1'b0}};
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (entry_cam[i] && (entry_laddr[i*LADDR_W+:LADDR_W] == s2_lk_laddr)) begin
+        mshr_lk_hit = 1'b1;
+        mshr_lk_idx = mshr_lk_idx | i[MSHR_W-1:0];
+        mshr_lk_bypass = mshr_lk_bypass | entry_bypass[i];
+      end
+      if (entry_cam[i] && !entry_bypass[i] &&
+          (entry_laddr[i*LADDR_W+:SET_W] == s2_lk_laddr[SET_W-1:0])) begin
+        mshr_lk_pend[entry_way[i*WAY_W+:WAY_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Install lookup
+  assign inst_lk_laddr = entry_laddr[inst_lk_idx*LADDR_W+:LADDR_W];
+  assign inst_lk_way = entry_way[inst_lk_idx*WAY_W+:WAY_W];
+  assign inst_lk_bypass = entry_bypass[inst_lk_idx];
+
+  // Lowest free entry
+  always @* begin : free_search
+    integer i;
+    mshr_free_valid = 1'b0;
+    mshr_free_idx   = {MSHR_W{1'b0}};
+    for (i = MSHRS - 1; i >= 0; i = i - 1) begin
+      if (!entry_valid[i]) begin
+        mshr_free_valid = 1'b1;
+        mshr_free_idx   = i[MSHR_W-1:0];
+      end
+    end
+  end
+
+  // Class counts
+  // At most two entries retire in a cycle, one by its install and one by its
+  // last copy, so the counts move by events instead of a popcount.
+  reg  [CLASSES*CNT_W-1:0] class_cnt_reg;
+  reg  [CLASSES*CNT_W-1:0] class_cnt_next;
+  reg  [        CNT_W-1:0] free_cnt_reg;
+  reg  [        CNT_W-1:0] free_cnt_next;
+
+  wire                     retire_install;
+  wire                     retire_copy;
+  wire [        CLS_W-1:0] retire_install_cls;
+  wire [        CLS_W-1:0] retire_copy_cls;
+
+  assign retire_install = s3_install & entry_free[install_idx];
+  assign retire_copy = copy_done_valid & entry_free[copy_done_idx] &
+      ~(s3_install & (install_idx == copy_done_idx));
+  assign retire_install_cls = entry_cls[install_idx*CLS_W+:CLS_W];
+  assign retire_copy_cls = entry_cls[copy_done_idx*CLS_W+:CLS_W];
+
+  always @* begin : count_update
+    integer c;
+    class_cnt_next = class_cnt_reg;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      class_cnt_next[c*CNT_W+:CNT_W] = class_cnt_reg[c*CNT_W+:CNT_W] +
+          {{(CNT_W - 1) {1'b0}}, s3_alloc && (s3_cls == c[CLS_W-1:0])} -
+          {{(CNT_W - 1) {1'b0}}, retire_install && (retire_install_cls == c[CLS_W-1:0])} -
+          {{(CNT_W - 1) {1'b0}}, retire_copy && (retire_copy_cls == c[CLS_W-1:0])};
+    end
+    free_cnt_next = free_cnt_reg - {{(CNT_W - 1) {1'b0}}, s3_alloc} +
+        {{(CNT_W - 1) {1'b0}}, retire_install} + {{(CNT_W - 1) {1'b0}}, retire_copy};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      class_cnt_reg <= {(CLASSES * CNT_W) {1'b0}};
+      free_cnt_reg  <= MSHRS[CNT_W-1:0];
+    end else begin
+      class_cnt_reg <= class_cnt_next;
+      free_cnt_reg  <= free_cnt_next;
+    end
+  end
+
+  // Quota check
+  // Entries a class may still claim under its reserve are held back from the
+  // shared pool, so every class can reach its reserve at any time.
+  reg [NEED_W-1:0] reserve_need;
+  reg              pool_ok;
+
+  always @* begin : quota_check
+    integer c;
+    reg [QUOTA_W-1:0] count;
+    reg [QUOTA_W-1:0] reserve;
+    reg [QUOTA_W-1:0] maximum;
+    reserve_need = {NEED_W{1'b0}};
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      count   = class_cnt_reg[c*CNT_W+:CNT_W];
+      reserve = cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W];
+      if (reserve > count) begin
+        reserve_need = reserve_need + {{CLS_W{1'b0}}, reserve - count};
+      end
+    end
+    pool_ok = {{(NEED_W - CNT_W) {1'b0}}, free_cnt_reg} > reserve_need;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      count = class_cnt_reg[c*CNT_W+:CNT_W];
+      reserve = cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W];
+      maximum = cfg_mshr_max[c*QUOTA_W+:QUOTA_W];
+      mshr_alloc_ok[c] = (count < maximum) && ((count < reserve) || pool_ok);
+    end
+  end
+
+  // Fill requests in allocation order
+  reg [MSHRS*MSHR_W-1:0] fill_queue_reg;
+  reg [MSHRS*MSHR_W-1:0] fill_queue_next;
+  reg [      MSHR_W-1:0] fill_head_reg;
+  reg [      MSHR_W-1:0] fill_head_next;
+  reg [      MSHR_W-1:0] fill_tail_reg;
+  reg [      MSHR_W-1:0] fill_tail_next;
+  reg [       CNT_W-1:0] fill_count_reg;
+  reg [       CNT_W-1:0] fill_count_next;
+
+  assign fill_req_valid = (fill_count_reg != {CNT_W{1'b0}});
+  assign fill_req_fire  = fill_req_valid & fill_req_ready;
+  assign fill_req_idx   = fill_queue_reg[fill_head_reg*MSHR_W+:MSHR_W];
+  assign fill_req_laddr = entry_laddr[fill_req_idx*LADDR_W+:LADDR_W];
+
+  always @* begin
+    fill_queue_next = fill_queue_reg;
+    fill_head_next  = fill_head_reg;
+    fill_tail_next  = fill_tail_reg;
+    fill_count_next = fill_count_reg;
+    if (s3_alloc) begin
+      fill_queue_next[fill_tail_reg*MSHR_W+:MSHR_W] = s3_mshr;
+      fill_tail_next = fill_tail_reg + 1'b1;
+    end
+    if (fill_req_fire) begin
+      fill_head_next = fill_head_reg + 1'b1;
+    end
+    fill_count_next = fill_count_reg + {{(CNT_W - 1) {1'b0}}, s3_alloc} -
+        {{(CNT_W - 1) {1'b0}}, fill_req_fire};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_head_reg  <= {MSHR_W{1'b0}};
+      fill_tail_reg  <= {MSHR_W{1'b0}};
+      fill_count_reg <= {CNT_W{1'b0}};
+    end else begin
+      fill_head_reg  <= fill_head_next;
+      fill_tail_reg  <= fill_tail_next;
+      fill_count_reg <= fill_count_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    fill_queue_reg <= fill_queue_next;
+  end
+
+  // Install offers, lowest complete entry per class
+  // Offers come straight from the granted flags, so an entry granted in
+  // this cycle is already gone from the next cycle's offer.
+  wire [MSHRS-1:0] offerable;
+
+  assign offerable = entry_valid & entry_complete & ~entry_granted;
+
+  always @* begin : offer_select
+    integer c;
+    integer i;
+    inst_req = {CLASSES{1'b0}};
+    inst_req_idx = {(CLASSES * MSHR_W) {1'b0}};
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      for (i = MSHRS - 1; i >= 0; i = i - 1) begin
+        if (offerable[i] && (entry_cls[i*CLS_W+:CLS_W] == c[CLS_W-1:0])) begin
+          inst_req[c] = 1'b1;
+          inst_req_idx[c*MSHR_W+:MSHR_W] = i[MSHR_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Completed lines, copies and installs
+  assign mshr_done = entry_valid & entry_complete;
+  assign mshr_status = entry_status;
+  assign copy_rd_data = entry_line[copy_rd_idx*LINE_W+:LINE_W];
+
+  assign s3_inst_resp = entry_status[install_idx*2+:2];
+  assign s3_inst_dirty = entry_dirty[install_idx];
+  assign s3_inst_data = entry_line[install_idx*LINE_W+:LINE_W];
+
+  // Fill error report, one pulse for the first failing beat of an entry
+  reg               fill_err_evt_reg;
+  reg               fill_err_evt_next;
+  reg [LADDR_W-1:0] fill_err_laddr_reg;
+  reg [LADDR_W-1:0] fill_err_laddr_next;
+  reg               mshr_freed_reg;
+  reg               mshr_freed_next;
+
+  always @* begin
+    fill_err_evt_next   = fill_valid & fill_resp[1] & ~entry_status[fill_idx*2+1];
+    fill_err_laddr_next = fill_err_laddr_reg;
+    if (fill_valid) begin
+      fill_err_laddr_next = entry_laddr[fill_idx*LADDR_W+:LADDR_W];
+    end
+    mshr_freed_next = |entry_free;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_err_evt_reg <= 1'b0;
+      mshr_freed_reg   <= 1'b0;
+    end else begin
+      fill_err_evt_reg <= fill_err_evt_next;
+      mshr_freed_reg   <= mshr_freed_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    fill_err_laddr_reg <= fill_err_laddr_next;
+  end
+
+  assign fill_err_evt = fill_err_evt_reg;
+  assign fill_err_laddr = fill_err_laddr_reg;
+  assign mshr_freed = mshr_freed_reg;
+  assign mshr_idle = ~|entry_valid;
+
+endmodule
