@@ -1,0 +1,125 @@
+// Bound checker for the register file and the init sweep
+
+module atc_regs_chk #(
+    parameter int SET_W = 10
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_apb_psel,
+    input logic         s_apb_penable,
+    input logic         s_apb_pwrite,
+    input logic [ 11:0] s_apb_paddr,
+    input logic [ 31:0] s_apb_pwdata,
+    input logic [  3:0] s_apb_pstrb,
+    input logic         s_apb_pready,
+    input logic         s_apb_pslverr,
+    input logic         irq,
+    input logic         accept_en,
+    input logic [  2:0] cfg_policy,
+    input logic [ 95:0] cfg_mshr_reserve,
+    input logic [ 95:0] cfg_mshr_max,
+    input logic [  4:0] cfg_wb_cap,
+    input logic         maint_req_valid,
+    input logic         maint_req_ready,
+    input logic [  2:0] maint_req_op,
+    input logic [ 38:0] maint_req_laddr,
+    input logic         s3_valid,
+    input logic [  2:0] s3_op
+);
+
+  localparam int SETS = 1 << SET_W;
+  localparam int CLASSES = 16;
+  localparam logic [2:0] OP_INIT = 3'd4;
+  localparam logic [2:0] POLICY_LRU = 3'd0;
+
+  // Init rows issued and completed since reset
+  logic [SETS-1:0] set_issued;
+  int unsigned init_passed;
+  logic ready_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      set_issued <= '0;
+      init_passed <= 0;
+      ready_seen <= 1'b0;
+    end else begin
+      if (maint_req_valid && maint_req_ready) begin
+        set_issued[maint_req_laddr[SET_W-1:0]] <= 1'b1;
+      end
+      if (s3_valid && s3_op == OP_INIT) begin
+        init_passed <= init_passed + 1;
+      end
+      if (accept_en) begin
+        ready_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Quota sum as software may program it
+  function automatic int reserve_total(logic [95:0] reserve);
+    int total = 0;
+    for (int c = 0; c < CLASSES; c++) begin
+      total += int'(reserve[c*6+:6]);
+    end
+    return total;
+  endfunction
+
+  function automatic bit quotas_sane(logic [95:0] reserve, logic [95:0] maximum);
+    for (int c = 0; c < CLASSES; c++) begin
+      if (maximum[c*6+:6] == 6'd0 || reserve[c*6+:6] > maximum[c*6+:6]) begin
+        return 1'b0;
+      end
+    end
+    return reserve_total(reserve) <= 31;
+  endfunction
+
+  // APB4 protocol
+  a_enable_with_select :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel);
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && s_apb_penable |-> $past(s_apb_psel && !s_apb_penable));
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable &&
+      $stable(s_apb_paddr) && $stable(s_apb_pwrite) && $stable(s_apb_pwdata) &&
+      $stable(s_apb_pstrb));
+  a_no_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && s_apb_penable |-> s_apb_pready);
+  a_slverr_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_pslverr |-> s_apb_psel && s_apb_penable);
+
+  // Nothing is accepted in reset
+  a_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !accept_en && !s_apb_pready && !irq);
+
+  // Init rows
+  a_init_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_req_valid && !maint_req_ready |=> maint_req_valid && $stable(maint_req_laddr));
+  a_init_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_req_valid |-> maint_req_op == OP_INIT && maint_req_laddr[38:SET_W] == '0);
+  a_init_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_req_valid && maint_req_ready |-> !set_issued[maint_req_laddr[SET_W-1:0]]);
+  a_init_covers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_en && !ready_seen |-> &set_issued && init_passed == SETS);
+  a_init_quiet_after :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_en |-> !maint_req_valid);
+
+  // Configuration stays inside its legal range
+  a_quota_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quotas_sane(cfg_mshr_reserve, cfg_mshr_max));
+  a_wb_cap_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_wb_cap >= 5'd1 && cfg_wb_cap <= 5'd16);
+  a_policy_lru : assert property (@(posedge clk) disable iff (!rst_n) cfg_policy == POLICY_LRU);
+
+endmodule
+
+bind atc_regs atc_regs_chk #(.SET_W(SET_W)) u_chk (.*);

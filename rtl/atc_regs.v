@@ -1,0 +1,588 @@
+// APB4 register file, per-class counters, error log and the init sweep.
+// We decode every access in its setup phase and register the read data and
+// the refusal, so the access phase completes with no wait state. Writes take
+// effect at the end of the access phase. After reset the sweep issues one
+// init row per set and the slice accepts requests once every row has passed S3.
+
+module atc_regs #(
+    parameter SET_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // APB4 completer
+    input  wire        s_apb_psel,
+    input  wire        s_apb_penable,
+    input  wire        s_apb_pwrite,
+    input  wire [11:0] s_apb_paddr,
+    input  wire [31:0] s_apb_pwdata,
+    input  wire [ 3:0] s_apb_pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Protection attributes are accepted and ignored
+    input  wire [ 2:0] s_apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire        s_apb_pready,
+    output wire [31:0] s_apb_prdata,
+    output wire        s_apb_pslverr,
+    output wire        irq,
+
+    // Configuration
+    output wire         accept_en,
+    output wire [  2:0] cfg_policy,
+    output wire [255:0] cfg_way_mask,
+    output wire [ 95:0] cfg_mshr_reserve,
+    output wire [ 95:0] cfg_mshr_max,
+    output wire [  4:0] cfg_wb_cap,
+    output wire [  1:0] cfg_epsilon,
+
+    // Error injection
+    output wire       inject_single,
+    output wire       inject_double,
+    output wire [2:0] inject_word,
+    input  wire       inject_done,
+
+    // Init rows into the arbiter
+    output wire        maint_req_valid,
+    input  wire        maint_req_ready,
+    output wire [ 2:0] maint_req_op,
+    output wire [38:0] maint_req_laddr,
+
+    // S3 bus
+    input wire       s3_valid,
+    input wire [2:0] s3_op,
+    input wire [3:0] s3_cls,
+    input wire [2:0] s3_kind,
+    input wire       s3_evict,
+
+    // Error events
+    input wire        ecc_corr_evt,
+    input wire        ecc_uncorr_evt,
+    input wire [38:0] ecc_err_laddr,
+    input wire        wb_err_evt,
+    input wire [38:0] wb_err_laddr,
+    input wire        fill_err_evt,
+    input wire [38:0] fill_err_laddr,
+
+    // Idle flags
+    input wire front_idle,
+    input wire pipe_idle,
+    input wire mshr_idle,
+    input wire wbb_idle
+);
+
+  // Only part of the shared constants is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "atc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam REG_W = APB_DATA_W;
+  localparam CNT_W = 32;
+  localparam QUOTA_W = 6;
+  localparam CAP_W = 5;
+  localparam EPS_W = 2;
+  localparam IRQ_W = 6;
+  localparam COUNT_KINDS = 4;
+  localparam COUNTERS = CLASSES * COUNT_KINDS;
+  localparam COUNTER_W = 6;
+  localparam SUM_W = 10;
+
+  // Register offsets
+  localparam [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam [APB_ADDR_W-1:0] ADDR_CONFIG = 12'h004;
+  localparam [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
+  localparam [APB_ADDR_W-1:0] ADDR_STATUS = 12'h00C;
+  localparam [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h010;
+  localparam [APB_ADDR_W-1:0] ADDR_IRQ_MASK = 12'h014;
+  localparam [APB_ADDR_W-1:0] ADDR_EPSILON = 12'h018;
+  localparam [APB_ADDR_W-1:0] ADDR_PDP_CFG = 12'h01C;
+  localparam [APB_ADDR_W-1:0] ADDR_WB_CAP = 12'h020;
+  localparam [APB_ADDR_W-1:0] ADDR_MAINT_CMD = 12'h024;
+  localparam [APB_ADDR_W-1:0] ADDR_MAINT_SETWAY = 12'h028;
+  localparam [APB_ADDR_W-1:0] ADDR_MAINT_ADDR_LO = 12'h02C;
+  localparam [APB_ADDR_W-1:0] ADDR_MAINT_ADDR_HI = 12'h030;
+  localparam [APB_ADDR_W-1:0] ADDR_MAINT_COUNT = 12'h034;
+  localparam [APB_ADDR_W-1:0] ADDR_ECC_CORR = 12'h040;
+  localparam [APB_ADDR_W-1:0] ADDR_ECC_UNCORR = 12'h044;
+  localparam [APB_ADDR_W-1:0] ADDR_ERR_ADDR_LO = 12'h048;
+  localparam [APB_ADDR_W-1:0] ADDR_ERR_ADDR_HI = 12'h04C;
+  localparam [APB_ADDR_W-1:0] ADDR_ERR_INJECT = 12'h058;
+  // Register arrays, selected by paddr[11:6]
+  localparam [5:0] PAGE_WAY_MASK = 6'h04;
+  localparam [5:0] PAGE_MSHR_QUOTA = 6'h05;
+  localparam [3:0] PAGE_COUNTERS = 4'h2;
+
+  // Fixed values
+  localparam [REG_W-1:0] ID_VALUE = 32'h4154_4301;
+  localparam [REG_W-1:0] CONFIG_VALUE = ((CLASSES - 1) << 24) | ((MSHRS - 1) << 16) |
+      ((WAYS - 1) << 8) | SET_W;
+
+  // Fields that are only stored
+  localparam [REG_W-1:0] PDP_CFG_MASK = 32'hFFFF_000F;
+  localparam [REG_W-1:0] PDP_CFG_RESET = 32'h1000_000E;
+  localparam [REG_W-1:0] MAINT_CMD_MASK = 32'h8000_0013;
+  localparam [REG_W-1:0] MAINT_SETWAY_MASK = 32'h000F_FFFF;
+  localparam [REG_W-1:0] MAINT_ADDR_LO_MASK = 32'hFFFF_FFC0;
+  localparam [REG_W-1:0] MAINT_ADDR_HI_MASK = 32'h0000_FFFF;
+
+  // Field positions and reset values
+  localparam QUIESCE_BIT = 8;
+  localparam MAX_LSB = 8;
+  localparam VALID_BIT = 31;
+  localparam WORD_LSB = 4;
+  localparam IRQ_ECC_CORR = 1;
+  localparam IRQ_ECC_UNCORR = 2;
+  localparam IRQ_FILL_ERR = 3;
+  localparam IRQ_WB_ERR = 4;
+  localparam [EPS_W-1:0] EPSILON_RESET = 2'd1;
+  localparam [CAP_W-1:0] WB_CAP_RESET = 5'd8;
+  localparam [CAP_W-1:0] WB_CAP_LIMIT = 5'd16;
+  localparam [QUOTA_W-1:0] RESERVE_RESET = 6'd1;
+  localparam [QUOTA_W-1:0] MAX_RESET = 6'd16;
+  localparam [SUM_W-1:0] RESERVE_LIMIT = 10'd31;
+  localparam KIND_HIT_COUNT = 0;
+  localparam KIND_MISS_COUNT = 1;
+  localparam KIND_BYPASS_COUNT = 2;
+  localparam KIND_EVICT_COUNT = 3;
+
+  // Access phases
+  wire                            setup;
+  wire                            write_commit;
+
+  // Setup-phase decode
+  reg     [            REG_W-1:0] read_data;
+  reg                             read_ok;
+  reg                             write_ok;
+  reg     [            REG_W-1:0] apb_rdata_reg;
+  reg                             apb_err_reg;
+  reg                             apb_err_next;
+  wire    [            CLS_W-1:0] paddr_cls;
+  wire    [        COUNTER_W-1:0] paddr_counter;
+  wire                            page_fixed;
+  wire                            page_way_mask;
+  wire                            page_quota;
+  wire                            page_counters;
+  wire                            word_aligned;
+
+  // Write checks
+  wire    [         POLICY_W-1:0] new_policy;
+  wire    [            CAP_W-1:0] new_wb_cap;
+  wire    [          QUOTA_W-1:0] new_reserve;
+  wire    [          QUOTA_W-1:0] new_max;
+  reg     [            SUM_W-1:0] reserve_sum;
+  wire    [            SUM_W-1:0] reserve_sum_new;
+  wire                            ctrl_refused;
+  wire                            wb_cap_refused;
+  wire                            quota_refused;
+
+  // Registers
+  reg     [         POLICY_W-1:0] policy_reg;
+  reg     [         POLICY_W-1:0] policy_next;
+  reg                             quiesce_reg;
+  reg                             quiesce_next;
+  reg     [            IRQ_W-1:0] irq_status_reg;
+  reg     [            IRQ_W-1:0] irq_status_next;
+  reg     [            IRQ_W-1:0] irq_mask_reg;
+  reg     [            IRQ_W-1:0] irq_mask_next;
+  reg     [            EPS_W-1:0] epsilon_reg;
+  reg     [            EPS_W-1:0] epsilon_next;
+  reg     [            REG_W-1:0] pdp_cfg_reg;
+  reg     [            REG_W-1:0] pdp_cfg_next;
+  reg     [            CAP_W-1:0] wb_cap_reg;
+  reg     [            CAP_W-1:0] wb_cap_next;
+  reg     [            REG_W-1:0] maint_cmd_reg;
+  reg     [            REG_W-1:0] maint_cmd_next;
+  reg     [            REG_W-1:0] maint_setway_reg;
+  reg     [            REG_W-1:0] maint_setway_next;
+  reg     [            REG_W-1:0] maint_addr_lo_reg;
+  reg     [            REG_W-1:0] maint_addr_lo_next;
+  reg     [            REG_W-1:0] maint_addr_hi_reg;
+  reg     [            REG_W-1:0] maint_addr_hi_next;
+  reg     [            REG_W-1:0] maint_count_reg;
+  reg     [            REG_W-1:0] maint_count_next;
+  reg     [            CNT_W-1:0] ecc_corr_reg;
+  reg     [            CNT_W-1:0] ecc_corr_next;
+  reg     [            CNT_W-1:0] ecc_uncorr_reg;
+  reg     [            CNT_W-1:0] ecc_uncorr_next;
+  reg                             err_valid_reg;
+  reg                             err_valid_next;
+  reg     [          LADDR_W-1:0] err_laddr_reg;
+  reg     [          LADDR_W-1:0] err_laddr_next;
+  reg                             inject_single_reg;
+  reg                             inject_single_next;
+  reg                             inject_double_reg;
+  reg                             inject_double_next;
+  reg     [                  2:0] inject_word_reg;
+  reg     [                  2:0] inject_word_next;
+  reg     [     CLASSES*WAYS-1:0] way_mask_reg;
+  reg     [     CLASSES*WAYS-1:0] way_mask_next;
+  reg     [  CLASSES*QUOTA_W-1:0] reserve_reg;
+  reg     [  CLASSES*QUOTA_W-1:0] reserve_next;
+  reg     [  CLASSES*QUOTA_W-1:0] max_reg;
+  reg     [  CLASSES*QUOTA_W-1:0] max_next;
+  reg     [   COUNTERS*CNT_W-1:0] count_reg;
+  reg     [   COUNTERS*CNT_W-1:0] count_next;
+
+  // Lookup events from S3, registered
+  reg                             ev_lookup_reg;
+  reg                             ev_lookup_next;
+  reg                             ev_hit_reg;
+  reg                             ev_bypass_reg;
+  reg                             ev_evict_reg;
+  reg     [            CLS_W-1:0] ev_cls_reg;
+  reg                             ev_init_reg;
+  reg                             ev_init_next;
+  reg     [COUNT_KINDS*CNT_W-1:0] count_inc;
+  reg     [      COUNT_KINDS-1:0] count_en;
+
+  // Init sweep
+  reg                             sweep_on_reg;
+  reg     [              SET_W:0] init_issue_reg;
+  reg     [              SET_W:0] init_issue_next;
+  reg     [              SET_W:0] init_done_reg;
+  reg     [              SET_W:0] init_done_next;
+  wire                            status_ready;
+  wire                            status_idle;
+  wire    [            IRQ_W-1:0] irq_events;
+
+  integer                         c;
+  integer                         k;
+
+  // Status
+  assign status_ready = init_done_reg[SET_W];
+  assign status_idle = front_idle & pipe_idle & mshr_idle & wbb_idle;
+
+  // Address decode
+  assign setup = s_apb_psel & ~s_apb_penable;
+  assign word_aligned = s_apb_paddr[1:0] == 2'b00;
+  assign page_fixed = s_apb_paddr[11:8] == 4'h0;
+  assign page_way_mask = s_apb_paddr[11:6] == PAGE_WAY_MASK;
+  assign page_quota = s_apb_paddr[11:6] == PAGE_MSHR_QUOTA;
+  assign page_counters = s_apb_paddr[11:8] == PAGE_COUNTERS;
+  assign paddr_cls = s_apb_paddr[5:2];
+  assign paddr_counter = s_apb_paddr[7:2];
+
+  // Read mux
+  always @* begin
+    read_data = {REG_W{1'b0}};
+    read_ok   = word_aligned;
+    if (page_fixed) begin
+      case (s_apb_paddr)
+        ADDR_ID: read_data = ID_VALUE;
+        ADDR_CONFIG: read_data = CONFIG_VALUE;
+        ADDR_CTRL: begin
+          read_data[POLICY_W-1:0] = policy_reg;
+          read_data[QUIESCE_BIT]  = quiesce_reg;
+        end
+        ADDR_STATUS: read_data[1:0] = {status_idle, status_ready};
+        ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;
+        ADDR_IRQ_MASK: read_data[IRQ_W-1:0] = irq_mask_reg;
+        ADDR_EPSILON: read_data[EPS_W-1:0] = epsilon_reg;
+        ADDR_PDP_CFG: read_data = pdp_cfg_reg;
+        ADDR_WB_CAP: read_data[CAP_W-1:0] = wb_cap_reg;
+        ADDR_MAINT_CMD: read_data = maint_cmd_reg;
+        ADDR_MAINT_SETWAY: read_data = maint_setway_reg;
+        ADDR_MAINT_ADDR_LO: read_data = maint_addr_lo_reg;
+        ADDR_MAINT_ADDR_HI: read_data = maint_addr_hi_reg;
+        ADDR_MAINT_COUNT: read_data = maint_count_reg;
+        ADDR_ECC_CORR: read_data = ecc_corr_reg;
+        ADDR_ECC_UNCORR: read_data = ecc_uncorr_reg;
+        ADDR_ERR_ADDR_LO: read_data = {err_laddr_reg[REG_W-SET_LSB-1:0], {SET_LSB{1'b0}}};
+        ADDR_ERR_ADDR_HI: begin
+          read_data[ADDR_W-REG_W-1:0] = err_laddr_reg[LADDR_W-1:REG_W-SET_LSB];
+          read_data[VALID_BIT] = err_valid_reg;
+        end
+        ADDR_ERR_INJECT: begin
+          read_data[0] = inject_single_reg;
+          read_data[1] = inject_double_reg;
+          read_data[WORD_LSB+:3] = inject_word_reg;
+        end
+        default: read_ok = 1'b0;
+      endcase
+    end else if (page_way_mask) begin
+      read_data[WAYS-1:0] = way_mask_reg[paddr_cls*WAYS+:WAYS];
+    end else if (page_quota) begin
+      read_data[QUOTA_W-1:0] = reserve_reg[paddr_cls*QUOTA_W+:QUOTA_W];
+      read_data[MAX_LSB+:QUOTA_W] = max_reg[paddr_cls*QUOTA_W+:QUOTA_W];
+    end else if (page_counters) begin
+      read_data = count_reg[paddr_counter*CNT_W+:CNT_W];
+    end else begin
+      read_ok = 1'b0;
+    end
+    if (!read_ok) begin
+      read_data = {REG_W{1'b0}};
+    end
+  end
+
+  // Write checks
+  assign new_policy = s_apb_pwdata[POLICY_W-1:0];
+  assign new_wb_cap = s_apb_pwdata[CAP_W-1:0];
+  assign new_reserve = s_apb_pwdata[QUOTA_W-1:0];
+  assign new_max = s_apb_pwdata[MAX_LSB+:QUOTA_W];
+
+  always @* begin
+    reserve_sum = {SUM_W{1'b0}};
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      reserve_sum = reserve_sum + {{(SUM_W - QUOTA_W) {1'b0}}, reserve_reg[c*QUOTA_W+:QUOTA_W]};
+    end
+  end
+
+  assign reserve_sum_new = reserve_sum -
+      {{(SUM_W - QUOTA_W) {1'b0}}, reserve_reg[paddr_cls*QUOTA_W+:QUOTA_W]} +
+      {{(SUM_W - QUOTA_W) {1'b0}}, new_reserve};
+
+  // Only LRU is implemented. A policy change also needs quiesce and idle.
+  assign ctrl_refused = (new_policy != POLICY_LRU) |
+      ((new_policy != policy_reg) & ~(quiesce_reg & status_idle));
+  assign wb_cap_refused = (new_wb_cap == {CAP_W{1'b0}}) | (new_wb_cap > WB_CAP_LIMIT);
+  assign quota_refused = (new_max == {QUOTA_W{1'b0}}) | (new_reserve > new_max) |
+      (reserve_sum_new > RESERVE_LIMIT);
+
+  always @* begin
+    write_ok = word_aligned & (s_apb_pstrb == 4'hF);
+    if (page_fixed) begin
+      case (s_apb_paddr)
+        ADDR_ID, ADDR_CONFIG, ADDR_STATUS, ADDR_ERR_ADDR_LO: write_ok = 1'b0;
+        ADDR_CTRL: write_ok = write_ok & ~ctrl_refused;
+        ADDR_WB_CAP: write_ok = write_ok & ~wb_cap_refused;
+        default: write_ok = write_ok & read_ok;
+      endcase
+    end else if (page_quota) begin
+      write_ok = write_ok & ~quota_refused;
+    end else if (!(page_way_mask | page_counters)) begin
+      write_ok = 1'b0;
+    end
+  end
+
+  always @* begin
+    apb_err_next = apb_err_reg;
+    if (setup) begin
+      apb_err_next = s_apb_pwrite ? ~write_ok : ~read_ok;
+    end
+  end
+
+  // Access phase
+  assign write_commit = s_apb_psel & s_apb_penable & s_apb_pwrite & ~apb_err_reg;
+  assign s_apb_pready = s_apb_psel & s_apb_penable & rst_n;
+  assign s_apb_prdata = apb_rdata_reg;
+  assign s_apb_pslverr = s_apb_psel & s_apb_penable & apb_err_reg;
+
+  // Error events
+  assign irq_events[0] = 1'b0;
+  assign irq_events[IRQ_ECC_CORR] = ecc_corr_evt;
+  assign irq_events[IRQ_ECC_UNCORR] = ecc_uncorr_evt;
+  assign irq_events[IRQ_FILL_ERR] = fill_err_evt;
+  assign irq_events[IRQ_WB_ERR] = wb_err_evt;
+  assign irq_events[IRQ_W-1] = 1'b0;
+
+  // Fixed registers
+  always @* begin
+    policy_next = policy_reg;
+    quiesce_next = quiesce_reg;
+    irq_status_next = irq_status_reg | irq_events;
+    irq_mask_next = irq_mask_reg;
+    epsilon_next = epsilon_reg;
+    pdp_cfg_next = pdp_cfg_reg;
+    wb_cap_next = wb_cap_reg;
+    maint_cmd_next = maint_cmd_reg;
+    maint_setway_next = maint_setway_reg;
+    maint_addr_lo_next = maint_addr_lo_reg;
+    maint_addr_hi_next = maint_addr_hi_reg;
+    maint_count_next = maint_count_reg;
+    ecc_corr_next = ecc_corr_reg + {{(CNT_W - 1) {1'b0}}, ecc_corr_evt};
+    ecc_uncorr_next = ecc_uncorr_reg + {{(CNT_W - 1) {1'b0}}, ecc_uncorr_evt};
+    err_valid_next = err_valid_reg;
+    err_laddr_next = err_laddr_reg;
+    inject_single_next = inject_single_reg & ~inject_done;
+    inject_double_next = inject_double_reg & ~inject_done;
+    inject_word_next = inject_word_reg;
+
+    // An event in the cycle of a W1C write stays set
+    if (write_commit) begin
+      case (s_apb_paddr)
+        ADDR_CTRL: begin
+          policy_next  = new_policy;
+          quiesce_next = s_apb_pwdata[QUIESCE_BIT];
+        end
+        ADDR_IRQ_STATUS: irq_status_next = (irq_status_reg & ~s_apb_pwdata[IRQ_W-1:0]) | irq_events;
+        ADDR_IRQ_MASK: irq_mask_next = s_apb_pwdata[IRQ_W-1:0];
+        ADDR_EPSILON: epsilon_next = s_apb_pwdata[EPS_W-1:0];
+        ADDR_PDP_CFG: pdp_cfg_next = s_apb_pwdata & PDP_CFG_MASK;
+        ADDR_WB_CAP: wb_cap_next = new_wb_cap;
+        ADDR_MAINT_CMD: maint_cmd_next = s_apb_pwdata & MAINT_CMD_MASK;
+        ADDR_MAINT_SETWAY: maint_setway_next = s_apb_pwdata & MAINT_SETWAY_MASK;
+        ADDR_MAINT_ADDR_LO: maint_addr_lo_next = s_apb_pwdata & MAINT_ADDR_LO_MASK;
+        ADDR_MAINT_ADDR_HI: maint_addr_hi_next = s_apb_pwdata & MAINT_ADDR_HI_MASK;
+        ADDR_MAINT_COUNT: maint_count_next = s_apb_pwdata;
+        ADDR_ECC_CORR: ecc_corr_next = {CNT_W{1'b0}};
+        ADDR_ECC_UNCORR: ecc_uncorr_next = {CNT_W{1'b0}};
+        ADDR_ERR_ADDR_HI: err_valid_next = err_valid_reg & ~s_apb_pwdata[VALID_BIT];
+        ADDR_ERR_INJECT: begin
+          inject_single_next = s_apb_pwdata[0];
+          inject_double_next = s_apb_pwdata[1];
+          inject_word_next   = s_apb_pwdata[WORD_LSB+:3];
+        end
+        default: ;
+      endcase
+    end
+
+    // First error line, uncorrectable data first
+    if (!err_valid_next) begin
+      err_valid_next = ecc_uncorr_evt | fill_err_evt | wb_err_evt;
+      if (ecc_uncorr_evt) begin
+        err_laddr_next = ecc_err_laddr;
+      end else if (fill_err_evt) begin
+        err_laddr_next = fill_err_laddr;
+      end else if (wb_err_evt) begin
+        err_laddr_next = wb_err_laddr;
+      end
+    end
+  end
+
+  // Way masks and quotas
+  always @* begin
+    way_mask_next = way_mask_reg;
+    reserve_next = reserve_reg;
+    max_next = max_reg;
+    if (write_commit && page_way_mask) begin
+      way_mask_next[paddr_cls*WAYS+:WAYS] = s_apb_pwdata[WAYS-1:0];
+    end
+    if (write_commit && page_quota) begin
+      reserve_next[paddr_cls*QUOTA_W+:QUOTA_W] = new_reserve;
+      max_next[paddr_cls*QUOTA_W+:QUOTA_W] = new_max;
+    end
+  end
+
+  // Lookup counters
+  always @* begin
+    ev_lookup_next = s3_valid && ((s3_op == OP_READ) || (s3_op == OP_WRITE)) &&
+        (s3_kind != KIND_RETURN);
+    ev_init_next = s3_valid && (s3_op == OP_INIT);
+  end
+
+  always @* begin
+    count_en[KIND_HIT_COUNT] = ev_lookup_reg & ev_hit_reg;
+    count_en[KIND_MISS_COUNT] = ev_lookup_reg & ~ev_hit_reg;
+    count_en[KIND_BYPASS_COUNT] = ev_lookup_reg & ev_bypass_reg;
+    count_en[KIND_EVICT_COUNT] = ev_lookup_reg & ev_evict_reg;
+    for (k = 0; k < COUNT_KINDS; k = k + 1) begin
+      count_inc[k*CNT_W+:CNT_W] = count_reg[{ev_cls_reg, k[1:0]}*CNT_W+:CNT_W] + 1'b1;
+    end
+    count_next = count_reg;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      for (k = 0; k < COUNT_KINDS; k = k + 1) begin
+        if (count_en[k] && (ev_cls_reg == c[CLS_W-1:0])) begin
+          count_next[(c*COUNT_KINDS+k)*CNT_W+:CNT_W] = count_inc[k*CNT_W+:CNT_W];
+        end
+      end
+    end
+    if (write_commit && page_counters) begin
+      count_next[paddr_counter*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+    end
+  end
+
+  // Init sweep
+  always @* begin
+    init_issue_next = init_issue_reg;
+    if (maint_req_valid && maint_req_ready) begin
+      init_issue_next = init_issue_reg + 1'b1;
+    end
+    init_done_next = init_done_reg;
+    if (ev_init_reg && !init_done_reg[SET_W]) begin
+      init_done_next = init_done_reg + 1'b1;
+    end
+  end
+
+  assign maint_req_valid = sweep_on_reg & ~init_issue_reg[SET_W];
+  assign maint_req_op = OP_INIT;
+  assign maint_req_laddr = {{(LADDR_W - SET_W) {1'b0}}, init_issue_reg[SET_W-1:0]};
+
+  // Outputs
+  assign accept_en = status_ready & rst_n;
+  assign irq = rst_n & (|(irq_status_reg & irq_mask_reg));
+  assign cfg_policy = policy_reg;
+  assign cfg_way_mask = way_mask_reg;
+  assign cfg_mshr_reserve = reserve_reg;
+  assign cfg_mshr_max = max_reg;
+  assign cfg_wb_cap = wb_cap_reg;
+  assign cfg_epsilon = epsilon_reg;
+  assign inject_single = inject_single_reg;
+  assign inject_double = inject_double_reg;
+  assign inject_word = inject_word_reg;
+
+  // Flops
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apb_err_reg <= 1'b0;
+      policy_reg <= POLICY_LRU;
+      quiesce_reg <= 1'b0;
+      irq_status_reg <= {IRQ_W{1'b0}};
+      irq_mask_reg <= {IRQ_W{1'b0}};
+      epsilon_reg <= EPSILON_RESET;
+      pdp_cfg_reg <= PDP_CFG_RESET;
+      wb_cap_reg <= WB_CAP_RESET;
+      maint_cmd_reg <= {REG_W{1'b0}};
+      maint_setway_reg <= {REG_W{1'b0}};
+      maint_addr_lo_reg <= {REG_W{1'b0}};
+      maint_addr_hi_reg <= {REG_W{1'b0}};
+      maint_count_reg <= {REG_W{1'b0}};
+      ecc_corr_reg <= {CNT_W{1'b0}};
+      ecc_uncorr_reg <= {CNT_W{1'b0}};
+      err_valid_reg <= 1'b0;
+      err_laddr_reg <= {LADDR_W{1'b0}};
+      inject_single_reg <= 1'b0;
+      inject_double_reg <= 1'b0;
+      inject_word_reg <= 3'd0;
+      way_mask_reg <= {(CLASSES * WAYS) {1'b1}};
+      reserve_reg <= {CLASSES{RESERVE_RESET}};
+      max_reg <= {CLASSES{MAX_RESET}};
+      count_reg <= {(COUNTERS * CNT_W) {1'b0}};
+      ev_lookup_reg <= 1'b0;
+      ev_init_reg <= 1'b0;
+      sweep_on_reg <= 1'b0;
+      init_issue_reg <= {(SET_W + 1) {1'b0}};
+      init_done_reg <= {(SET_W + 1) {1'b0}};
+    end else begin
+      apb_err_reg <= apb_err_next;
+      policy_reg <= policy_next;
+      quiesce_reg <= quiesce_next;
+      irq_status_reg <= irq_status_next;
+      irq_mask_reg <= irq_mask_next;
+      epsilon_reg <= epsilon_next;
+      pdp_cfg_reg <= pdp_cfg_next;
+      wb_cap_reg <= wb_cap_next;
+      maint_cmd_reg <= maint_cmd_next;
+      maint_setway_reg <= maint_setway_next;
+      maint_addr_lo_reg <= maint_addr_lo_next;
+      maint_addr_hi_reg <= maint_addr_hi_next;
+      maint_count_reg <= maint_count_next;
+      ecc_corr_reg <= ecc_corr_next;
+      ecc_uncorr_reg <= ecc_uncorr_next;
+      err_valid_reg <= err_valid_next;
+      err_laddr_reg <= err_laddr_next;
+      inject_single_reg <= inject_single_next;
+      inject_double_reg <= inject_double_next;
+      inject_word_reg <= inject_word_next;
+      way_mask_reg <= way_mask_next;
+      reserve_reg <= reserve_next;
+      max_reg <= max_next;
+      count_reg <= count_next;
+      ev_lookup_reg <= ev_lookup_next;
+      ev_init_reg <= ev_init_next;
+      sweep_on_reg <= 1'b1;
+      init_issue_reg <= init_issue_next;
+      init_done_reg <= init_done_next;
+    end
+  end
+
+  // Read data and event payloads
+  always @(posedge clk) begin
+    if (setup) begin
+      apb_rdata_reg <= read_data;
+    end
+    ev_hit_reg <= s3_kind == KIND_HIT;
+    ev_bypass_reg <= s3_kind == KIND_BYPASS;
+    ev_evict_reg <= s3_evict;
+    ev_cls_reg <= s3_cls;
+  end
+
+endmodule
