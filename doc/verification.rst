@@ -1,0 +1,195 @@
+Verification plan
+=================
+
+The top-level testbench ``tb_slc`` drives one ``atc_slc`` from models of the
+devices around it and checks what comes out against the reference model and
+the scoreboard of ``atc_ref_pkg``. Every expected value comes from the model
+or from the Interface specification, never from the RTL. The tests and the
+model were written from the Interface specification alone.
+
+Testbench
+---------
+
+All pins of the slice go through one interface, ``atc_slc_if``. A single
+clock loop in ``atc_env`` samples every pin on the rising edge and drives
+the next values with non-blocking assignments, in a fixed order: lookup
+trace, requester, memory controller, APB. The tests themselves run on the
+falling edge and only queue work for the models and wait for it, so the
+test thread and the models never race.
+
+=====================  ======================================================
+Component              What it does
+=====================  ======================================================
+Requester              Drives AR, AW and W with random gaps, random IDs,
+                       partial strobes and random ARSIZE, ARBURST, cache,
+                       protection and QoS fields, which the slice must
+                       ignore. RREADY and BREADY follow a programmable duty
+                       cycle. W may be offered before its AW. Responses are
+                       matched to the oldest request of their ID.
+Memory controller      Answers fetches out of order after 20 to 200 cycles
+                       (or a fixed latency), may interleave beats of
+                       different IDs, and applies write-backs to the model's
+                       memory image. It can answer chosen lines with SLVERR
+                       on a fetch or on a write-back, and can hold every B
+                       (B-stall mode).
+APB driver             Plain setup and access phases, back to back.
+Lookup trace monitor   Reads ``s3_*`` inside the DUT by hierarchical
+                       reference, passes every event to the scoreboard and,
+                       in exact mode, compares it with the model.
+Watchdog               Fails the test when no R, B or APB transfer completes
+                       for 20,000 cycles (``+WATCHDOG=N``).
+=====================  ======================================================
+
+In exact mode one requester waits for each response before it sends the
+next request. Every completed lookup of a read or write (trace kind other
+than 5) is then compared with ``atc_ref_model``: the kind, the way, whether
+a line was evicted, and the evicted line and its dirty bit. The read data
+must equal the model's line. The model's predictions are also counted per
+class, and at the end of the test the HIT, MISS, BYPASS and EVICT registers
+of all 16 classes must match those counts.
+
+With many requesters the scoreboard checks the data of every read under the
+ordering rule, per-ID order on R and B, one response per request, error
+responses, and that every allocation stays in its class's way mask and never
+duplicates a line. The memory controller serves data from the model's
+memory image and writes every downstream write into both the model and the
+scoreboard, and a difference between their images is an error.
+
+Checks made on every cycle, in every test:
+
+* While ``rst_n`` is low, ARREADY, AWREADY, WREADY, RVALID, BVALID, the
+  downstream ARVALID, AWVALID and WVALID, PREADY and ``irq`` are low.
+* Upstream and downstream valid and ready signals are never unknown.
+* A stalled R or B keeps its payload, and RLAST marks exactly the last beat.
+* No W beat is accepted before its AW, and no B comes before the last W beat.
+* PREADY is high in every access phase.
+* Downstream, every fetch and write-back has the form given in the Interface
+  specification (length 1, size 5, INCR, cache 0b0011, a line of this slice),
+  RREADY and BREADY are high whenever the memory offers data or a response,
+  an ID is never reused while outstanding, a line is never written back while
+  an older write-back of it has no B, and a line is never fetched while a
+  write-back of it has no B.
+
+Tests
+-----
+
+Each test is selected with ``+TEST=name`` and ends with ``TEST name PASSED``
+or ``TEST name FAILED (n errors)`` and a non-zero exit. Text after a dot in
+the name only labels a variant, so ``random_multi.few_ids`` runs
+``random_multi`` with the plusargs of its line in ``dv/tests/list.txt``.
+The tests start from a random slice ID and a random reset length, and rely on
+no initial value inside the slice.
+
+==================  =========================================================
+Test                What it checks
+==================  =========================================================
+smoke               Exact mode. A miss, a hit, a partial-write hit, a hit by
+                    another class, a full-write miss, a partial-write miss
+                    and their read-backs. Exactly 7 R and 5 B must arrive,
+                    and the counters must match the model.
+lru_exact           Exact mode, a few thousand random reads, partial writes
+                    and full writes over three sets and 24 tags, four
+                    classes whose way masks are set over APB and changed
+                    every 500 requests (sometimes to zero, so misses
+                    bypass). Memory is out of order, R and B see
+                    backpressure. At least one dirty write-back must occur.
+                    Counters are compared at the end.
+random_multi        Up to 48 requests in flight, random IDs and classes,
+                    partial and zero strobes, 2 % bursts and slice
+                    mismatches, random backpressure on every channel. After
+                    a drain, STATUS.IDLE must rise, every touched line is
+                    read back and checked by the scoreboard, and each
+                    class's HIT + MISS must equal its requests that reached
+                    the cache.
+errors              Bursts of several lengths (SLVERR, ARLEN + 1 beats, one
+                    B after all W beats, no lookup, no fetch), slice
+                    mismatch (DECERR, nothing changes), a write without
+                    strobes, a fill answered SLVERR (the read fails and a
+                    later read fetches again and gets memory's data), a
+                    partial write whose fill fails (SLVERR and not applied),
+                    injected single-bit error (correct data, ECC_CORR counts
+                    each read), injected double-bit error (SLVERR,
+                    ECC_UNCORR, ERR_ADDR), a write-back answered SLVERR
+                    (WB_ERR), and IRQ_STATUS, IRQ_MASK and ``irq``.
+reset_mid           Three rounds of reset under random traffic. The first
+                    resets with all 32 fetches outstanding (16 classes
+                    missing, memory latency 400). After each reset a request
+                    is presented during the sweep while STATUS is polled: no
+                    upstream ready may rise before STATUS.READY, the sweep
+                    must take between one and about one cycle per set, and
+                    the request must complete as the reset model predicts.
+                    An exact-mode sequence and a counter check follow.
+regs                Every register's reset value, ID during the sweep, a
+                    register write during the sweep, read-write fields,
+                    counters and error counts cleared by a write, read-only
+                    registers, IRQ_STATUS write-one-to-clear, partial PSTRB,
+                    the MSHR_QUOTA rules, the WB_CAP range, refused POLICY
+                    values with and without QUIESCE, and undefined
+                    addresses. At the end the registers must still hold
+                    their values.
+perf_latency        Exact mode. For 16 lines, a miss and then an unloaded
+                    hit. The AR-to-R handshake latency of the hits is
+                    printed and must be at most 10 cycles.
+perf_throughput     512 lines are preloaded (at most 8 per set), then reads
+                    from four classes at random lines are offered every
+                    cycle with RREADY high. Over 20,000 cycles the R channel
+                    must be busy at least 95 % of the cycles and every
+                    lookup in the window must be a hit.
+==================  =========================================================
+
+The variants in the list set these plusargs:
+
+===============  ===========================================================
+Plusarg          Meaning
+===============  ===========================================================
+``+OPS``         Requests in the random phase
+``+SETS``        Sets the random addresses are drawn from
+``+TAGS``        Tags the random addresses are drawn from
+``+CLASSES``     Classes used by ``random_multi``
+``+IDS``         Distinct IDs used by ``random_multi``
+``+OUTSTANDING`` Requests in flight at most
+``+MAXQ``        MSHR_QUOTA MAX of the classes used (RESERVE 1)
+``+WB_CAP``      WB_CAP value
+``+BSTALL``      Hold every downstream B now and then for 300 to 2,000 cycles
+``+ZERO_MASK``   Give the first class a zero way mask
+``+BP``          RREADY and BREADY duty cycle in percent (default 60)
+``+ERR_PCT``     Percentage of bursts and slice mismatches (default 2)
+``+SEED``        Random seed
+===============  ===========================================================
+
+Coverage of the requirements
+----------------------------
+
+===========================================  =================================
+Requirement or review row                    Tests
+===========================================  =================================
+Hit throughput and latency (Targets)         perf_throughput, perf_latency
+Exact prediction with one requester          smoke, lru_exact, reset_mid
+Data, per-ID order and per-class allocation  random_multi and its variants
+with many requesters
+Every read returns the latest write          lru_exact, random_multi
+A line in at most one way and one MSHR, no   lru_exact (exact victims),
+pending victim, no allocation outside the    random_multi (scoreboard)
+mask
+Zero way mask                                lru_exact, random_multi.bstall
+Read of a dirty line in the write-back       random_multi.bstall,
+buffer while memory stalls                   random_multi.single_id
+Reset with all MSHRs busy, reset in          reset_mid
+mid-traffic, access right after reset
+Errors and interrupts                        errors
+Registers                                    regs
+Design review row 1 (single-ID stream,       random_multi.single_id
+small quota, full write-back buffer)
+Design review rows 2 and 3 (back-to-back     random_multi.hot_lines
+partial writes to one line and one bank)
+Design review row 8 (refused quota writes)   regs
+===========================================  =================================
+
+Not covered here
+----------------
+
+These tests do not cover the replacement policies other than LRU (the slice
+accepts only LRU so far), maintenance operations, quiesce and policy change,
+the poison table, the isolation targets and the replacement targets. The
+directed cases of design review rows 1, 2, 3, 7 and 9 with their exact
+timing also belong to other tests.
