@@ -1,0 +1,667 @@
+// Tag pipeline. S1 reads the tag row and the replacement state row of the
+// set, S2 compares the 16 tags and looks the line up in the MSHR and
+// write-back buffer CAMs, and S3 decides the operation, writes both rows and
+// drives the S3 bus. Every S2 result is corrected in S3 for the operation one
+// ahead, and the row written in the previous cycle is forwarded into S2, so
+// back-to-back operations on one set see each other.
+
+module atc_tagpipe #(
+    parameter SET_W = 10
+) (
+    input wire         clk,
+    input wire         rst_n,
+    input wire [  2:0] cfg_policy,
+    input wire [255:0] cfg_way_mask,
+
+    // Issue into S1
+    input wire        iss_valid,
+    input wire [ 2:0] iss_op,
+    input wire [ 3:0] iss_cls,
+    input wire [38:0] iss_laddr,
+    input wire [ 5:0] iss_idx,
+    input wire        iss_full,
+
+    // Write data buffer read in S2
+    output wire       wdb_rd_en,
+    output wire [4:0] wdb_rd_idx,
+
+    // Install line lookup in S1
+    output wire [ 4:0] inst_lk_idx,
+    input  wire [38:0] inst_lk_laddr,
+    input  wire [ 3:0] inst_lk_way,
+    input  wire        inst_lk_bypass,
+
+    // MSHR and write-back buffer lookups in S2, free entries in S3
+    output wire [38:0] s2_lk_laddr,
+    input  wire        mshr_lk_hit,
+    input  wire [ 4:0] mshr_lk_idx,
+    input  wire        mshr_lk_bypass,
+    input  wire [15:0] mshr_lk_pend,
+    input  wire        mshr_free_valid,
+    input  wire [ 4:0] mshr_free_idx,
+    input  wire [15:0] mshr_alloc_ok,
+    input  wire        wbb_lk_hit,
+    input  wire [ 3:0] wbb_lk_idx,
+    input  wire        wbb_lk_full,
+    input  wire        wbb_free_valid,
+    input  wire [ 3:0] wbb_free_idx,
+    input  wire [15:0] wbb_alloc_ok,
+    input  wire [ 1:0] s3_inst_resp,
+    input  wire        s3_inst_dirty,
+
+    // S3 bus
+    output wire        s3_valid,
+    output wire [ 2:0] s3_op,
+    output wire [ 3:0] s3_cls,
+    output wire [38:0] s3_laddr,
+    output wire [ 5:0] s3_idx,
+    output wire        s3_full,
+    output reg  [ 2:0] s3_kind,
+    output reg  [ 3:0] s3_way,
+    output reg  [ 4:0] s3_mshr,
+    output reg         s3_evict,
+    output reg         s3_evict_dirty,
+    output reg  [38:0] s3_evict_laddr,
+    output reg  [ 3:0] s3_wbb_idx,
+
+    output wire pipe_idle
+);
+
+  // Only part of the shared constants is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "atc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SETS = 1 << SET_W;
+  localparam TAG_W = LADDR_W - SET_W;
+  localparam ENTRY_W = TAG_W + 2;
+  localparam DIRTY_BIT = TAG_W;
+  localparam VALID_BIT = TAG_W + 1;
+  localparam ROW_W = WAYS * ENTRY_W;
+
+  /* verilator lint_off UNUSED */
+  // The newest matching entry and its fill state matter only once lookups
+  // that find their line in the write-back buffer are filled from it. For
+  // now every such lookup returns.
+  wire [WBB_W-1:0] unused_wbb_idx = wbb_lk_idx;
+  wire unused_wbb_full = wbb_lk_full;
+  /* verilator lint_on UNUSED */
+
+  // S2 registers
+  reg s2_valid_reg;
+  reg s2_valid_next;
+  reg [OP_W-1:0] s2_op_reg;
+  reg [OP_W-1:0] s2_op_next;
+  reg [CLS_W-1:0] s2_cls_reg;
+  reg [CLS_W-1:0] s2_cls_next;
+  reg [LADDR_W-1:0] s2_laddr_reg;
+  reg [LADDR_W-1:0] s2_laddr_next;
+  reg [IDX_W-1:0] s2_idx_reg;
+  reg [IDX_W-1:0] s2_idx_next;
+  reg s2_full_reg;
+  reg s2_full_next;
+  reg [WAY_W-1:0] s2_inst_way_reg;
+  reg [WAY_W-1:0] s2_inst_way_next;
+  reg s2_inst_bypass_reg;
+  reg s2_inst_bypass_next;
+
+  // S3 registers
+  reg s3_valid_reg;
+  reg s3_valid_next;
+  reg [OP_W-1:0] s3_op_reg;
+  reg [OP_W-1:0] s3_op_next;
+  reg [CLS_W-1:0] s3_cls_reg;
+  reg [CLS_W-1:0] s3_cls_next;
+  reg [LADDR_W-1:0] s3_laddr_reg;
+  reg [LADDR_W-1:0] s3_laddr_next;
+  reg [IDX_W-1:0] s3_idx_reg;
+  reg [IDX_W-1:0] s3_idx_next;
+  reg s3_full_reg;
+  reg s3_full_next;
+  reg [WAY_W-1:0] s3_inst_way_reg;
+  reg [WAY_W-1:0] s3_inst_way_next;
+  reg s3_inst_bypass_reg;
+  reg s3_inst_bypass_next;
+  reg [ROW_W-1:0] s3_row_reg;
+  reg [ROW_W-1:0] s3_row_next;
+  reg [WAYS-1:0] s3_hit_reg;
+  reg [WAYS-1:0] s3_hit_next;
+  reg s3_mshr_hit_reg;
+  reg s3_mshr_hit_next;
+  reg [MSHR_W-1:0] s3_mshr_idx_reg;
+  reg [MSHR_W-1:0] s3_mshr_idx_next;
+  reg s3_mshr_bypass_reg;
+  reg s3_mshr_bypass_next;
+  reg [WAY_W-1:0] s3_mshr_way_reg;
+  reg [WAY_W-1:0] s3_mshr_way_next;
+  reg [WAYS-1:0] s3_pend_reg;
+  reg [WAYS-1:0] s3_pend_next;
+  reg s3_wbb_hit_reg;
+  reg s3_wbb_hit_next;
+  reg [WAYS-1:0] s3_mask_reg;
+  reg [WAYS-1:0] s3_mask_next;
+  reg s3_ahead_set_reg;
+  reg s3_ahead_set_next;
+  reg s3_ahead_line_reg;
+  reg s3_ahead_line_next;
+
+  // Effects of the operation that left S3 in the previous cycle
+  reg fwd_valid_reg;
+  reg fwd_valid_next;
+  reg [SET_W-1:0] fwd_set_reg;
+  reg [SET_W-1:0] fwd_set_next;
+  reg [ROW_W-1:0] fwd_row_reg;
+  reg [ROW_W-1:0] fwd_row_next;
+  reg [WAYS-1:0] prev_tag_clr_reg;
+  reg [WAYS-1:0] prev_tag_clr_next;
+  reg [WAYS-1:0] prev_tag_set_reg;
+  reg [WAYS-1:0] prev_tag_set_next;
+  reg prev_init_reg;
+  reg prev_init_next;
+  reg prev_alloc_reg;
+  reg prev_alloc_next;
+  reg prev_alloc_bypass_reg;
+  reg prev_alloc_bypass_next;
+  reg [MSHR_W-1:0] prev_mshr_reg;
+  reg [MSHR_W-1:0] prev_mshr_next;
+  reg [WAY_W-1:0] prev_way_reg;
+  reg [WAY_W-1:0] prev_way_next;
+  reg [WAYS-1:0] prev_pend_set_reg;
+  reg [WAYS-1:0] prev_pend_set_next;
+  reg [WAYS-1:0] prev_pend_clr_reg;
+  reg [WAYS-1:0] prev_pend_clr_next;
+  reg prev_inst_reg;
+  reg prev_inst_next;
+  reg [WAYS-1:0] prev_wbb_victim_reg;
+  reg [WAYS-1:0] prev_wbb_victim_next;
+  reg prev_wbb_line_reg;
+  reg prev_wbb_line_next;
+
+  // Reserved way of every MSHR, for merges that promote it
+  reg [MSHRS*WAY_W-1:0] mshr_way_reg;
+  reg [MSHRS*WAY_W-1:0] mshr_way_next;
+
+  // S1
+  wire [LADDR_W-1:0] s1_laddr;
+  wire [ROW_W-1:0] tag_rd_data;
+
+  // S2
+  wire [SET_W-1:0] s2_set;
+  wire [TAG_W-1:0] s2_tag;
+  reg [ROW_W-1:0] s2_row;
+  reg [WAYS-1:0] s2_hit;
+
+  // S3
+  wire [SET_W-1:0] s3_set;
+  wire [TAG_W-1:0] s3_tag;
+  reg [ROW_W-1:0] row_c;
+  reg [WAYS-1:0] valid_ways;
+  reg [WAYS-1:0] dirty_ways;
+  reg [WAYS-1:0] hit_ways;
+  reg mshr_hit_c;
+  reg [MSHR_W-1:0] mshr_idx_c;
+  reg mshr_bypass_c;
+  reg [WAY_W-1:0] mshr_way_c;
+  reg [WAYS-1:0] pend_c;
+  reg wbb_hit_c;
+  reg [WAYS-1:0] elig_ways;
+  wire [WAYS-1:0] victim;
+  wire victim_found;
+  reg [WAY_W-1:0] victim_way;
+  reg [TAG_W-1:0] victim_tag;
+  reg victim_valid;
+  reg victim_dirty;
+  reg [WAY_W-1:0] hit_way;
+  reg [WAYS-1:0] inst_onehot;
+  reg [WAYS-1:0] merge_onehot;
+  reg mshr_ok;
+  reg wbb_ok;
+  reg evict_ok;
+  reg [KIND_W-1:0] kind;
+  reg do_hit;
+  reg do_alloc;
+  reg do_full;
+  reg do_merge;
+  reg do_bypass;
+  reg do_install;
+  reg do_init;
+  reg inst_write;
+  reg touch;
+  reg [WAYS-1:0] touch_way;
+  reg [ROW_W-1:0] row_new;
+  reg tag_wr_en;
+  reg [ENTRY_W-1:0] entry;
+  integer w;
+
+  // S1
+  assign inst_lk_idx = iss_idx[MSHR_W-1:0];
+  assign s1_laddr = (iss_op == OP_INSTALL) ? inst_lk_laddr : iss_laddr;
+
+  atc_ram_1r1w #(
+      .DEPTH (SETS),
+      .WIDTH (ROW_W),
+      .ADDR_W(SET_W)
+  ) u_tag_ram (
+      .clk    (clk),
+      .rd_en  (iss_valid),
+      .rd_addr(s1_laddr[SET_W-1:0]),
+      .rd_data(tag_rd_data),
+      .wr_en  (tag_wr_en),
+      .wr_addr(s3_set),
+      .wr_data(row_new)
+  );
+
+  always @* begin
+    s2_valid_next = iss_valid;
+    s2_op_next = {OP_W{1'b0}};
+    s2_cls_next = {CLS_W{1'b0}};
+    s2_laddr_next = {LADDR_W{1'b0}};
+    s2_idx_next = {IDX_W{1'b0}};
+    s2_full_next = 1'b0;
+    s2_inst_way_next = {WAY_W{1'b0}};
+    s2_inst_bypass_next = 1'b0;
+    if (iss_valid) begin
+      s2_op_next = iss_op;
+      s2_cls_next = iss_cls;
+      s2_laddr_next = s1_laddr;
+      s2_idx_next = iss_idx;
+      s2_full_next = iss_full & (iss_op == OP_WRITE);
+      if (iss_op == OP_INSTALL) begin
+        s2_inst_way_next = inst_lk_way;
+        s2_inst_bypass_next = inst_lk_bypass;
+      end
+    end
+  end
+
+  // S2 forwarding and tag compare
+  assign s2_set = s2_laddr_reg[SET_W-1:0];
+  assign s2_tag = s2_laddr_reg[LADDR_W-1:SET_W];
+  assign s2_lk_laddr = s2_laddr_reg;
+  assign wdb_rd_en = s2_valid_reg & (s2_op_reg == OP_WRITE);
+  assign wdb_rd_idx = s2_idx_reg[WR_TRK_W-1:0];
+
+  always @* begin
+    if (fwd_valid_reg && fwd_set_reg == s2_set) begin
+      s2_row = fwd_row_reg;
+    end else begin
+      s2_row = tag_rd_data;
+    end
+    for (w = 0; w < WAYS; w = w + 1) begin
+      s2_hit[w] = s2_row[w*ENTRY_W+VALID_BIT] && (s2_row[w*ENTRY_W+:TAG_W] == s2_tag);
+    end
+  end
+
+  always @* begin
+    s3_valid_next = s2_valid_reg;
+    s3_op_next = s2_op_reg;
+    s3_cls_next = s2_cls_reg;
+    s3_laddr_next = s2_laddr_reg;
+    s3_idx_next = s2_idx_reg;
+    s3_full_next = s2_full_reg;
+    s3_inst_way_next = s2_inst_way_reg;
+    s3_inst_bypass_next = s2_inst_bypass_reg;
+    s3_row_next = s2_row;
+    s3_hit_next = s2_valid_reg ? s2_hit : {WAYS{1'b0}};
+    s3_mshr_hit_next = s2_valid_reg & mshr_lk_hit;
+    s3_mshr_idx_next = mshr_lk_hit ? mshr_lk_idx : {MSHR_W{1'b0}};
+    s3_mshr_bypass_next = mshr_lk_hit & mshr_lk_bypass;
+    s3_mshr_way_next = mshr_way_reg[mshr_lk_idx*WAY_W+:WAY_W];
+    s3_pend_next = s2_valid_reg ? mshr_lk_pend : {WAYS{1'b0}};
+    s3_wbb_hit_next = s2_valid_reg & wbb_lk_hit;
+    s3_mask_next = cfg_way_mask[s2_cls_reg*WAYS+:WAYS];
+    s3_ahead_set_next = s2_valid_reg & s3_valid_reg & (s3_set == s2_set);
+    s3_ahead_line_next = s2_valid_reg & s3_valid_reg & (s3_laddr_reg == s2_laddr_reg);
+  end
+
+  // S3 correction for the operation one ahead
+  // The row of the operation one ahead replaces ours when the set matches.
+  // Hits, CAM results and pending ways are patched from its recorded
+  // effects rather than compared again, to keep S3 short.
+  assign s3_set = s3_laddr_reg[SET_W-1:0];
+  assign s3_tag = s3_laddr_reg[LADDR_W-1:SET_W];
+
+  always @* begin
+    row_c = s3_ahead_set_reg ? fwd_row_reg : s3_row_reg;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      valid_ways[w] = row_c[w*ENTRY_W+VALID_BIT];
+      dirty_ways[w] = row_c[w*ENTRY_W+DIRTY_BIT];
+    end
+
+    hit_ways = s3_hit_reg;
+    pend_c = s3_pend_reg;
+    wbb_hit_c = s3_wbb_hit_reg;
+    if (s3_ahead_set_reg) begin
+      if (prev_init_reg) begin
+        hit_ways = {WAYS{1'b0}};
+      end else begin
+        hit_ways = (s3_hit_reg & ~prev_tag_clr_reg) |
+            (prev_tag_set_reg & {WAYS{s3_ahead_line_reg}});
+      end
+      pend_c = (s3_pend_reg | prev_pend_set_reg) & ~prev_pend_clr_reg;
+      wbb_hit_c = s3_wbb_hit_reg | (|(s3_hit_reg & prev_wbb_victim_reg)) |
+          (s3_ahead_line_reg & prev_wbb_line_reg);
+    end
+
+    mshr_hit_c = s3_mshr_hit_reg;
+    mshr_idx_c = s3_mshr_idx_reg;
+    mshr_bypass_c = s3_mshr_bypass_reg;
+    mshr_way_c = s3_mshr_way_reg;
+    if (s3_ahead_line_reg && prev_alloc_reg) begin
+      mshr_hit_c = 1'b1;
+      mshr_idx_c = prev_mshr_reg;
+      mshr_bypass_c = prev_alloc_bypass_reg;
+      mshr_way_c = prev_way_reg;
+    end else if (s3_ahead_line_reg && prev_inst_reg) begin
+      mshr_hit_c = 1'b0;
+      mshr_idx_c = {MSHR_W{1'b0}};
+      mshr_bypass_c = 1'b0;
+    end
+
+    elig_ways = s3_mask_reg & ~pend_c;
+  end
+
+  // Replacement state and victim
+  atc_repl #(
+      .SET_W(SET_W)
+  ) u_repl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_policy     (cfg_policy),
+      .s1_valid       (iss_valid),
+      .s1_set         (s1_laddr[SET_W-1:0]),
+      .s3_cls         (s3_cls_reg),
+      .s3_elig        (elig_ways),
+      .s3_valid_ways  (valid_ways),
+      .s3_victim      (victim),
+      .s3_victim_found(victim_found),
+      .s3_touch       (touch),
+      .s3_touch_way   (touch_way),
+      .s3_insert      (do_alloc | do_full),
+      .s3_init        (do_init)
+  );
+
+  // Victim and hit details
+  always @* begin
+    victim_way = {WAY_W{1'b0}};
+    victim_tag = {TAG_W{1'b0}};
+    hit_way = {WAY_W{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      if (victim[w]) begin
+        victim_way = victim_way | w[WAY_W-1:0];
+        victim_tag = victim_tag | row_c[w*ENTRY_W+:TAG_W];
+      end
+      if (hit_ways[w]) begin
+        hit_way = hit_way | w[WAY_W-1:0];
+      end
+    end
+    victim_valid = |(victim & valid_ways);
+    victim_dirty = |(victim & valid_ways & dirty_ways);
+    for (w = 0; w < WAYS; w = w + 1) begin
+      inst_onehot[w]  = (s3_inst_way_reg == w[WAY_W-1:0]);
+      merge_onehot[w] = (mshr_way_c == w[WAY_W-1:0]);
+    end
+  end
+
+  // Decision
+  always @* begin
+    mshr_ok = mshr_free_valid & mshr_alloc_ok[s3_cls_reg];
+    wbb_ok = wbb_free_valid & wbb_alloc_ok[s3_cls_reg];
+    evict_ok = ~victim_dirty | wbb_ok;
+
+    kind = KIND_OTHER;
+    case (s3_op_reg)
+      OP_READ: begin
+        if (|hit_ways) begin
+          kind = KIND_HIT;
+        end else if (mshr_hit_c) begin
+          kind = KIND_MERGE;
+        end else if (wbb_hit_c) begin
+          kind = KIND_RETURN;
+        end else if (!victim_found) begin
+          kind = mshr_ok ? KIND_BYPASS : KIND_RETURN;
+        end else if (mshr_ok && evict_ok) begin
+          kind = KIND_ALLOC;
+        end else begin
+          kind = KIND_RETURN;
+        end
+      end
+      OP_WRITE: begin
+        if (|hit_ways) begin
+          kind = KIND_HIT;
+        end else if (mshr_hit_c) begin
+          kind = mshr_bypass_c ? KIND_RETURN : KIND_MERGE;
+        end else if (wbb_hit_c) begin
+          kind = KIND_RETURN;
+        end else if (!victim_found) begin
+          kind = wbb_ok ? KIND_BYPASS : KIND_RETURN;
+        end else if (s3_full_reg) begin
+          kind = evict_ok ? KIND_FULL_WRITE : KIND_RETURN;
+        end else if (mshr_ok && evict_ok) begin
+          kind = KIND_ALLOC;
+        end else begin
+          kind = KIND_RETURN;
+        end
+      end
+      OP_INSTALL: begin
+        kind = KIND_INSTALL;
+      end
+      default: begin
+        kind = KIND_OTHER;
+      end
+    endcase
+
+    do_hit = s3_valid_reg & (kind == KIND_HIT);
+    do_alloc = s3_valid_reg & (kind == KIND_ALLOC);
+    do_full = s3_valid_reg & (kind == KIND_FULL_WRITE);
+    do_merge = s3_valid_reg & (kind == KIND_MERGE);
+    do_bypass = s3_valid_reg & (kind == KIND_BYPASS);
+    do_install = s3_valid_reg & (kind == KIND_INSTALL);
+    do_init = s3_valid_reg & (s3_op_reg == OP_INIT);
+    inst_write = do_install & ~s3_inst_bypass_reg & (s3_inst_resp == RESP_OKAY);
+
+    // A merge promotes the way reserved by its MSHR, as a hit would
+    touch = do_hit | (do_merge & ~mshr_bypass_c);
+    touch_way = do_hit ? hit_ways : merge_onehot;
+  end
+
+  // S3 bus
+  assign s3_valid = s3_valid_reg;
+  assign s3_op = s3_op_reg;
+  assign s3_cls = s3_cls_reg;
+  assign s3_laddr = s3_laddr_reg;
+  assign s3_idx = s3_idx_reg;
+  assign s3_full = s3_full_reg;
+
+  always @* begin
+    s3_kind = s3_valid_reg ? kind : {KIND_W{1'b0}};
+
+    s3_way  = {WAY_W{1'b0}};
+    if (do_hit) begin
+      s3_way = hit_way;
+    end else if (do_alloc || do_full) begin
+      s3_way = victim_way;
+    end else if (do_merge && !mshr_bypass_c) begin
+      s3_way = mshr_way_c;
+    end else if (do_install && !s3_inst_bypass_reg) begin
+      s3_way = s3_inst_way_reg;
+    end
+
+    s3_mshr = {MSHR_W{1'b0}};
+    if (do_alloc || (do_bypass && s3_op_reg == OP_READ)) begin
+      s3_mshr = mshr_free_idx;
+    end else if (do_merge) begin
+      s3_mshr = mshr_idx_c;
+    end
+
+    s3_evict = (do_alloc | do_full) & victim_valid;
+    s3_evict_dirty = (do_alloc | do_full) & victim_dirty;
+    s3_evict_laddr = s3_evict ? {victim_tag, s3_set} : {LADDR_W{1'b0}};
+    s3_wbb_idx = (s3_evict_dirty || (do_bypass && s3_op_reg == OP_WRITE)) ?
+        wbb_free_idx : {WBB_W{1'b0}};
+  end
+
+  // New tag row
+  always @* begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      entry = row_c[w*ENTRY_W+:ENTRY_W];
+      if (do_init) begin
+        entry = {ENTRY_W{1'b0}};
+      end
+      if (do_alloc && victim[w]) begin
+        entry[VALID_BIT] = 1'b0;
+        entry[DIRTY_BIT] = 1'b0;
+      end
+      if (do_full && victim[w]) begin
+        entry = {1'b1, 1'b1, s3_tag};
+      end
+      if (do_hit && s3_op_reg == OP_WRITE && hit_ways[w]) begin
+        entry[DIRTY_BIT] = 1'b1;
+      end
+      if (inst_write && inst_onehot[w]) begin
+        entry = {1'b1, s3_inst_dirty, s3_tag};
+      end
+      row_new[w*ENTRY_W+:ENTRY_W] = entry;
+    end
+    tag_wr_en = do_init | do_alloc | do_full | inst_write | (do_hit & (s3_op_reg == OP_WRITE));
+  end
+
+  // Effects recorded for the next operation
+  always @* begin
+    fwd_valid_next = s3_valid_reg;
+    fwd_set_next = s3_set;
+    fwd_row_next = row_new;
+    prev_tag_clr_next = {WAYS{1'b0}};
+    prev_tag_set_next = {WAYS{1'b0}};
+    prev_pend_set_next = {WAYS{1'b0}};
+    prev_pend_clr_next = {WAYS{1'b0}};
+    prev_wbb_victim_next = {WAYS{1'b0}};
+    if (do_alloc) begin
+      prev_tag_clr_next  = victim;
+      prev_pend_set_next = victim;
+    end
+    if (do_full) begin
+      prev_tag_clr_next = victim;
+      prev_tag_set_next = victim;
+    end
+    if (inst_write) begin
+      prev_tag_clr_next = inst_onehot;
+      prev_tag_set_next = inst_onehot;
+    end
+    if (do_install && !s3_inst_bypass_reg) begin
+      prev_pend_clr_next = inst_onehot;
+    end
+    if (s3_evict_dirty) begin
+      prev_wbb_victim_next = victim;
+    end
+    prev_init_next = do_init;
+    prev_alloc_next = do_alloc | (do_bypass & (s3_op_reg == OP_READ));
+    prev_alloc_bypass_next = do_bypass;
+    prev_mshr_next = mshr_free_idx;
+    prev_way_next = victim_way;
+    prev_inst_next = do_install;
+    prev_wbb_line_next = do_bypass & (s3_op_reg == OP_WRITE);
+
+    mshr_way_next = mshr_way_reg;
+    if (do_alloc) begin
+      mshr_way_next[mshr_free_idx*WAY_W+:WAY_W] = victim_way;
+    end
+  end
+
+  assign pipe_idle = ~iss_valid & ~s2_valid_reg & ~s3_valid_reg;
+
+  // Control registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+      s2_op_reg <= {OP_W{1'b0}};
+      s2_cls_reg <= {CLS_W{1'b0}};
+      s2_laddr_reg <= {LADDR_W{1'b0}};
+      s2_idx_reg <= {IDX_W{1'b0}};
+      s2_full_reg <= 1'b0;
+      s2_inst_way_reg <= {WAY_W{1'b0}};
+      s2_inst_bypass_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
+      s3_op_reg <= {OP_W{1'b0}};
+      s3_cls_reg <= {CLS_W{1'b0}};
+      s3_laddr_reg <= {LADDR_W{1'b0}};
+      s3_idx_reg <= {IDX_W{1'b0}};
+      s3_full_reg <= 1'b0;
+      s3_inst_way_reg <= {WAY_W{1'b0}};
+      s3_inst_bypass_reg <= 1'b0;
+      s3_hit_reg <= {WAYS{1'b0}};
+      s3_mshr_hit_reg <= 1'b0;
+      s3_mshr_idx_reg <= {MSHR_W{1'b0}};
+      s3_mshr_bypass_reg <= 1'b0;
+      s3_mshr_way_reg <= {WAY_W{1'b0}};
+      s3_pend_reg <= {WAYS{1'b0}};
+      s3_wbb_hit_reg <= 1'b0;
+      s3_mask_reg <= {WAYS{1'b0}};
+      s3_ahead_set_reg <= 1'b0;
+      s3_ahead_line_reg <= 1'b0;
+      fwd_valid_reg <= 1'b0;
+      fwd_set_reg <= {SET_W{1'b0}};
+      prev_tag_clr_reg <= {WAYS{1'b0}};
+      prev_tag_set_reg <= {WAYS{1'b0}};
+      prev_init_reg <= 1'b0;
+      prev_alloc_reg <= 1'b0;
+      prev_alloc_bypass_reg <= 1'b0;
+      prev_mshr_reg <= {MSHR_W{1'b0}};
+      prev_way_reg <= {WAY_W{1'b0}};
+      prev_pend_set_reg <= {WAYS{1'b0}};
+      prev_pend_clr_reg <= {WAYS{1'b0}};
+      prev_inst_reg <= 1'b0;
+      prev_wbb_victim_reg <= {WAYS{1'b0}};
+      prev_wbb_line_reg <= 1'b0;
+      mshr_way_reg <= {MSHRS * WAY_W{1'b0}};
+    end else begin
+      s2_valid_reg <= s2_valid_next;
+      s2_op_reg <= s2_op_next;
+      s2_cls_reg <= s2_cls_next;
+      s2_laddr_reg <= s2_laddr_next;
+      s2_idx_reg <= s2_idx_next;
+      s2_full_reg <= s2_full_next;
+      s2_inst_way_reg <= s2_inst_way_next;
+      s2_inst_bypass_reg <= s2_inst_bypass_next;
+      s3_valid_reg <= s3_valid_next;
+      s3_op_reg <= s3_op_next;
+      s3_cls_reg <= s3_cls_next;
+      s3_laddr_reg <= s3_laddr_next;
+      s3_idx_reg <= s3_idx_next;
+      s3_full_reg <= s3_full_next;
+      s3_inst_way_reg <= s3_inst_way_next;
+      s3_inst_bypass_reg <= s3_inst_bypass_next;
+      s3_hit_reg <= s3_hit_next;
+      s3_mshr_hit_reg <= s3_mshr_hit_next;
+      s3_mshr_idx_reg <= s3_mshr_idx_next;
+      s3_mshr_bypass_reg <= s3_mshr_bypass_next;
+      s3_mshr_way_reg <= s3_mshr_way_next;
+      s3_pend_reg <= s3_pend_next;
+      s3_wbb_hit_reg <= s3_wbb_hit_next;
+      s3_mask_reg <= s3_mask_next;
+      s3_ahead_set_reg <= s3_ahead_set_next;
+      s3_ahead_line_reg <= s3_ahead_line_next;
+      fwd_valid_reg <= fwd_valid_next;
+      fwd_set_reg <= fwd_set_next;
+      prev_tag_clr_reg <= prev_tag_clr_next;
+      prev_tag_set_reg <= prev_tag_set_next;
+      prev_init_reg <= prev_init_next;
+      prev_alloc_reg <= prev_alloc_next;
+      prev_alloc_bypass_reg <= prev_alloc_bypass_next;
+      prev_mshr_reg <= prev_mshr_next;
+      prev_way_reg <= prev_way_next;
+      prev_pend_set_reg <= prev_pend_set_next;
+      prev_pend_clr_reg <= prev_pend_clr_next;
+      prev_inst_reg <= prev_inst_next;
+      prev_wbb_victim_reg <= prev_wbb_victim_next;
+      prev_wbb_line_reg <= prev_wbb_line_next;
+      mshr_way_reg <= mshr_way_next;
+    end
+  end
+
+  // Row data needs no reset
+  always @(posedge clk) begin
+    s3_row_reg  <= s3_row_next;
+    fwd_row_reg <= fwd_row_next;
+  end
+
+endmodule
