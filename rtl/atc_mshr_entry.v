@@ -132,18 +132,27 @@ module atc_mshr_entry (
   // Line buffer and merge mask
   // A merge and a fill beat can land on one byte in the same cycle. The merge
   // wins because the write is newer than the memory copy.
-  always @* begin : line_update
-    integer b;
-    line_next = line_reg;
-    mask_next = alloc_en ? {LINE_BYTES{1'b0}} : mask_reg;
-    for (b = 0; b < LINE_BYTES; b = b + 1) begin
-      if (write_en && write_strb[b]) begin
-        line_next[b*8+:8] = write_data[b*8+:8];
-        mask_next[b] = 1'b1;
-      end else if (fill_en && (fill_beat == (b >= BEAT_BYTES)) && !mask_reg[b]) begin
-        line_next[b*8+:8] = fill_data[(b%BEAT_BYTES)*8+:8];
-      end
+  wire [LINE_BYTES-1:0] merge_bytes;
+  wire [LINE_BYTES-1:0] fill_bytes;
+  wire [    LINE_W-1:0] merge_bits;
+  wire [    LINE_W-1:0] fill_bits;
+
+  assign merge_bytes = write_en ? write_strb : {LINE_BYTES{1'b0}};
+  assign fill_bytes = (fill_en ? {{BEAT_BYTES{fill_beat}}, {BEAT_BYTES{~fill_beat}}} :
+      {LINE_BYTES{1'b0}}) & ~mask_reg & ~merge_bytes;
+
+  genvar b;
+  generate
+    for (b = 0; b < LINE_BYTES; b = b + 1) begin : g_byte
+      assign merge_bits[b*8+:8] = {8{merge_bytes[b]}};
+      assign fill_bits[b*8+:8]  = {8{fill_bytes[b]}};
     end
+  endgenerate
+
+  always @* begin
+    line_next = (line_reg & ~(merge_bits | fill_bits)) | (write_data & merge_bits) |
+        ({fill_data, fill_data} & fill_bits);
+    mask_next = (alloc_en ? {LINE_BYTES{1'b0}} : mask_reg) | merge_bytes;
   end
 
   always @(posedge clk) begin

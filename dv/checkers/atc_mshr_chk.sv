@@ -1,0 +1,166 @@
+// Assertions on the MSHR file, bound into every atc_mshr instance
+
+module atc_mshr_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [95:0] cfg_mshr_max,
+    input logic [15:0] mshr_alloc_ok,
+    input logic        mshr_free_valid,
+
+    input logic [38:0] s3_laddr,
+    input logic [ 3:0] s3_cls,
+    input logic [ 4:0] s3_mshr,
+    input logic [ 2:0] s3_op,
+    input logic        s3_alloc,
+    input logic        s3_merge,
+    input logic        s3_install,
+    input logic [ 4:0] install_idx,
+
+    input logic [15:0] inst_req,
+    input logic [79:0] inst_req_idx,
+    input logic        inst_grant_valid,
+    input logic [ 4:0] inst_grant_idx,
+
+    input logic       fill_req_valid,
+    input logic       fill_req_ready,
+    input logic [4:0] fill_req_idx,
+    input logic       fill_valid,
+    input logic [4:0] fill_idx,
+    input logic       fill_beat,
+
+    input logic [31:0] mshr_done,
+    input logic        copy_done_valid,
+    input logic [ 4:0] copy_done_idx,
+
+    input logic [  31:0] entry_valid,
+    input logic [  31:0] entry_cam,
+    input logic [1247:0] entry_laddr,
+    input logic [ 127:0] entry_cls,
+    input logic [  31:0] entry_fill_requested,
+    input logic [  63:0] entry_beats,
+    input logic [  31:0] entry_granted,
+    input logic [ 223:0] entry_waiters,
+    input logic [  31:0] entry_free,
+    input logic [  95:0] class_cnt_reg
+);
+
+  // Only part of the shared constants is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "atc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam WAIT_W = RD_TRK_W + 1;
+  localparam CNT_W = MSHR_W + 1;
+
+  // Derived views
+  logic                     cam_duplicate;
+  logic [        MSHRS-1:0] offered;
+  logic [CLASSES*CNT_W-1:0] class_population;
+
+  always_comb begin
+    cam_duplicate = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      for (int j = i + 1; j < MSHRS; j++) begin
+        if (entry_cam[i] && entry_cam[j] &&
+            entry_laddr[i*LADDR_W+:LADDR_W] == entry_laddr[j*LADDR_W+:LADDR_W]) begin
+          cam_duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    offered = '0;
+    for (int c = 0; c < CLASSES; c++) begin
+      if (inst_req[c]) begin
+        offered[inst_req_idx[c*MSHR_W+:MSHR_W]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    class_population = '0;
+    for (int i = 0; i < MSHRS; i++) begin
+      if (entry_valid[i]) begin
+        class_population[entry_cls[i*CLS_W+:CLS_W]*CNT_W+:CNT_W] += 1'b1;
+      end
+    end
+  end
+
+  // Allocation and merges
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_alloc |-> !entry_valid[s3_mshr]);
+
+  a_alloc_under_quota :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_alloc |-> mshr_free_valid && mshr_alloc_ok[s3_cls]);
+
+  a_alloc_below_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_alloc |-> class_cnt_reg[s3_cls*CNT_W+:CNT_W] < cfg_mshr_max[s3_cls*6+:6]);
+
+  a_merge_in_cam :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_merge |-> entry_cam[s3_mshr] && entry_laddr[s3_mshr*LADDR_W+:LADDR_W] == s3_laddr);
+
+  a_cam_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !cam_duplicate);
+
+  a_waiters_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s3_alloc || s3_merge) && s3_op == OP_READ
+      |-> entry_waiters[s3_mshr*WAIT_W+:WAIT_W] < RD_TRK);
+
+  a_class_count :
+  assert property (@(posedge clk) disable iff (!rst_n) class_cnt_reg == class_population);
+
+  // Fill requests and beats
+  a_fill_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_req_valid && !fill_req_ready |=> fill_req_valid && $stable(
+      fill_req_idx
+  ));
+
+  a_fill_req_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_req_valid |-> entry_valid[fill_req_idx] && !entry_fill_requested[fill_req_idx]);
+
+  a_fill_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid |-> entry_valid[fill_idx] && entry_fill_requested[fill_idx] &&
+      !entry_beats[fill_idx*FILL_BEATS+fill_beat]);
+
+  // Installs
+  a_grant_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inst_grant_valid |-> offered[inst_grant_idx]);
+
+  a_offer_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) (offered & entry_granted) == '0);
+
+  a_no_reoffer :
+  assert property (@(posedge clk) disable iff (!rst_n) inst_grant_valid |=> !offered[$past(
+      inst_grant_idx
+  )]);
+
+  a_install_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_install |-> entry_cam[install_idx] && entry_granted[install_idx] && mshr_done[install_idx]);
+
+  // Copies and retirement
+  a_copy_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_done_valid |-> mshr_done[copy_done_idx] &&
+      entry_waiters[copy_done_idx*WAIT_W+:WAIT_W] != '0);
+
+  for (genvar m = 0; m < MSHRS; m++) begin : g_retire
+    a_retire_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_free[m] |-> (s3_install && install_idx == m) ||
+        (copy_done_valid && copy_done_idx == m));
+  end
+
+endmodule
+
+bind atc_mshr atc_mshr_chk u_chk (.*);
