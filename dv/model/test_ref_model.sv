@@ -1,0 +1,616 @@
+// Build and run: verilator --binary --timing -Idv/model dv/model/test_ref_model.sv --top-module test_ref_model
+`include "atc_ref_pkg.sv"
+
+module test_ref_model;
+  import atc_ref_pkg::*;
+
+  int failures = 0;
+
+  task automatic check(bit condition, string message);
+    if (!condition) begin
+      failures++;
+      $display("ERROR: %s", message);
+    end
+  endtask
+
+  // Address of a line from its tag and set
+  function automatic logic [47:0] line_addr(int set_w, int tag, int set, int slice = 0);
+    logic [47:0] addr = 48'(tag) << (set_w + 9);
+    return addr | (48'(set) << 9) | (48'(slice) << 6);
+  endfunction
+
+  function automatic logic [38:0] laddr_of(logic [47:0] addr);
+    return addr[47:9];
+  endfunction
+
+  function automatic ref_lookup_t expect_lookup(int kind, int way, bit evict = 0,
+                                                bit evict_dirty = 0, logic [38:0] victim = '0);
+    ref_lookup_t value = '0;
+    value.kind = 3'(kind);
+    value.way = 4'(way);
+    value.evict = evict;
+    value.evict_dirty = evict_dirty;
+    value.evict_laddr = victim;
+    return value;
+  endfunction
+
+  task automatic same(atc_ref_model model, ref_lookup_t got, ref_lookup_t expected, string what);
+    bit match = got.kind == expected.kind && got.evict == expected.evict;
+    if (expected.kind != 3'(KIND_BYPASS)) match &= got.way == expected.way;
+    if (expected.evict)
+      match &= got.evict_dirty == expected.evict_dirty && got.evict_laddr == expected.evict_laddr;
+    check(match, $sformatf(
+          "%s: got %s, expected %s", what, model.lookup_string(got), model.lookup_string(expected)
+          ));
+  endtask
+
+  // Plays the slice writing a victim back
+  task automatic write_back(atc_ref_model model, logic [47:0] addr);
+    logic [511:0] value = model.line(addr);
+    model.mem_write({addr[47:6], 6'd0}, 0, value[255:0], '1);
+    model.mem_write({addr[47:6], 6'd0}, 1, value[511:256], '1);
+  endtask
+
+  // LRU fill order, hits and eviction in one set
+  task automatic test_one_set(int set_w, int set);
+    atc_ref_model model = new(set_w);
+    ref_lookup_t got;
+    string where = $sformatf("SET_W %0d set %0d", set_w, set);
+
+    for (int way = 0; way < 16; way++)
+      check(model.get_state(set, way) == 4'(way), $sformatf("%s: reset rank of way %0d", where, way
+            ));
+
+    for (int line = 0; line < 16; line++) begin
+      got = model.read(line_addr(set_w, line + 1, set), 0);
+      same(model, got, expect_lookup(KIND_ALLOCATE, line), $sformatf("%s line %0d", where, line));
+    end
+    for (int way = 0; way < 16; way++)
+      check(model.get_state(set, way) == 4'(15 - way), $sformatf(
+            "%s: rank of way %0d after fill", where, way));
+
+    // The 17th line replaces way 0, which holds the oldest line
+    got = model.read(line_addr(set_w, 17, set), 0);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 0, 1, 0, laddr_of(line_addr(set_w, 1, set))), {
+         where, " line 16"});
+    check(model.get_state(set, 0) == 0 && model.get_state(set, 1) == 15 && model.get_state(set, 15
+          ) == 1, {where, ": ranks after the 17th line"});
+
+    // A hit in way 1 moves the victim to way 2, then to way 3
+    got = model.read(line_addr(set_w, 2, set), 0);
+    same(model, got, expect_lookup(KIND_HIT, 1), {where, " hit"});
+    check(model.get_state(set, 1) == 0 && model.get_state(set, 0) == 1 && model.get_state(set, 2
+          ) == 15, {where, ": ranks after the hit"});
+    got = model.read(line_addr(set_w, 18, set), 0);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 2, 1, 0, laddr_of(line_addr(set_w, 3, set))), {
+         where, " line 17"});
+    got = model.read(line_addr(set_w, 19, set), 0);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 3, 1, 0, laddr_of(line_addr(set_w, 4, set))), {
+         where, " line 18"});
+
+    check(model.hit_count(0) == 1 && model.miss_count(0) == 19 && model.evict_count(0
+          ) == 3 && model.bypass_count(0) == 0, {where, ": counters"});
+    check(model.errors() == 0, {where, ": model errors"});
+  endtask
+
+  // A class limited to ways 4 to 7, with another class in the same set
+  task automatic test_masked_class();
+    atc_ref_model model = new(10);
+    ref_lookup_t got;
+    int set = 9;
+
+    model.set_way_mask(3, 16'h00f0);
+    for (int line = 0; line < 4; line++) begin
+      got = model.read(line_addr(10, line + 1, set), 3);
+      same(model, got, expect_lookup(KIND_ALLOCATE, 4 + line), $sformatf("masked line %0d", line));
+    end
+
+    got = model.read(line_addr(10, 10, set), 0);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 0), "full-mask class in a masked set");
+
+    got = model.read(line_addr(10, 5, set), 3);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 4, 1, 0, laddr_of(line_addr(10, 1, set))),
+         "masked victim");
+    got = model.read(line_addr(10, 6, set), 3);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 5, 1, 0, laddr_of(line_addr(10, 2, set))),
+         "masked second victim");
+
+    got = model.read(line_addr(10, 3, set), 7);
+    same(model, got, expect_lookup(KIND_HIT, 6), "hit by another class");
+    got = model.read(line_addr(10, 7, set), 3);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 7, 1, 0, laddr_of(line_addr(10, 4, set))),
+         "masked victim after a hit");
+
+    check(model.miss_count(3) == 7 && model.evict_count(3) == 3 && model.hit_count(7
+          ) == 1 && model.miss_count(0) == 1 && model.evict_count(0) == 0, "masked counters");
+    check(model.errors() == 0, "masked: model errors");
+  endtask
+
+  // Partial and full writes, dirty victims and the memory image
+  task automatic test_dirty();
+    atc_ref_model model = new(10);
+    ref_lookup_t got;
+    int set = 20;
+    logic [47:0] line1 = line_addr(10, 1, set);
+    logic [47:0] line4 = line_addr(10, 4, set);
+    logic [47:0] line6 = line_addr(10, 6, set);
+    logic [511:0] data = {16{32'hc0de_0000}};
+    logic [511:0] expected;
+
+    model.set_way_mask(5, 16'h0003);
+
+    // Partial write miss allocates and merges into the fetched line
+    expected = model.line(line1);
+    expected[31:0] = data[31:0];
+    got = model.write(line1, 5, data, 64'h0000_0000_0000_000f);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 0), "partial write miss");
+    check(model.line(line1) == expected, "partial write data");
+    check(model.is_dirty(line1), "partial write leaves the line dirty");
+    check(model.mem_beat(line1, 0) == atc_ref_init_beat(line1[47:6], 0), "memory untouched");
+
+    got = model.read(line_addr(10, 2, set), 5);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 1), "second way");
+    got = model.read(line_addr(10, 3, set), 5);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 0, 1, 1, laddr_of(line1)), "dirty victim");
+
+    model.set_verbose(0);
+    check(model.check_memory() == 1, "missing write-back is found");
+    model.set_verbose(1);
+    write_back(model, line1);
+    check(model.check_memory() == 0, "write-back reached memory");
+    check(model.mem_beat(line1, 0) == expected[255:0], "memory beat 0 after write-back");
+
+    got = model.read(line1, 5);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 1, 1, 0, laddr_of(line_addr(10, 2, set))),
+         "refetch of the written line");
+    check(model.line(line1) == expected, "written data survives the refetch");
+
+    // Full write miss installs at once, then hits
+    got = model.write(line4, 5, ~data, '1);
+    same(model, got, expect_lookup(KIND_FULL_WRITE, 0, 1, 0, laddr_of(line_addr(10, 3, set))),
+         "full write miss");
+    check(model.line(line4) == ~data, "full write data");
+    got = model.write(line4, 5, data, 64'h8000_0000_0000_0000);
+    same(model, got, expect_lookup(KIND_HIT, 0), "write hit");
+    expected = ~data;
+    expected[511:504] = data[511:504];
+    check(model.line(line4) == expected, "write hit data");
+
+    got = model.read(line_addr(10, 5, set), 5);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 1, 1, 0, laddr_of(line1)), "clean victim");
+    got = model.read(line_addr(10, 6, set), 5);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 0, 1, 1, laddr_of(line4)), "full-write victim");
+    write_back(model, line4);
+    check(model.check_memory() == 0, "second write-back reached memory");
+
+    check(model.hit_count(5) == 1 && model.miss_count(5) == 7 && model.evict_count(5) == 5,
+          "dirty counters");
+
+    // Dirty data still in the slice is lost by a reset
+    got = model.write(line6, 5, data, '1);
+    same(model, got, expect_lookup(KIND_HIT, 0), "write baseline reset");
+    model.reset();
+    check(model.line(line6) == atc_ref_init_line(line6[47:6]), "reset drops dirty data");
+    check(model.line(line4) == expected, "reset keeps data in memory");
+    check(model.way_of(line4) < 0 && model.get_state(set, 3) == 3, "reset clears tags and ranks");
+    check(model.errors() == 1, "dirty: model errors");
+  endtask
+
+  // A zero way mask bypasses
+  task automatic test_bypass();
+    atc_ref_model model = new(10);
+    ref_lookup_t got;
+    logic [47:0] addr = line_addr(10, 33, 44);
+    logic [511:0] data = {8{64'h0123_4567_89ab_cdef}};
+    logic [511:0] expected = model.line(addr);
+
+    model.set_way_mask(7, 16'h0000);
+    got = model.read(addr, 7);
+    same(model, got, expect_lookup(KIND_BYPASS, 0), "bypassed read");
+    got = model.write(addr, 7, data, {32'h0, 32'hffff_0000});
+    same(model, got, expect_lookup(KIND_BYPASS, 0), "bypassed write");
+    expected[255:128] = data[255:128];
+    check(model.line(addr) == expected, "bypassed write data");
+    check(model.way_of(addr) < 0, "bypass leaves the line uncached");
+
+    model.set_verbose(0);
+    check(model.check_memory() == 1, "missing bypassed write is found");
+    model.set_verbose(1);
+    model.mem_write({addr[47:6], 6'd0}, 0, data[255:0], 32'hffff_0000);
+    model.mem_write({addr[47:6], 6'd0}, 1, data[511:256], 32'h0);
+    check(model.check_memory() == 0, "bypassed write reached memory");
+
+    got = model.read(addr, 0);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 0), "other class allocates");
+    got = model.read(addr, 7);
+    same(model, got, expect_lookup(KIND_HIT, 0), "zero-mask class hits");
+    check(model.bypass_count(7) == 2 && model.miss_count(7) == 2 && model.hit_count(7) == 1,
+          "bypass counters");
+    model.set_verbose(0);
+    check(model.check_lookup(expect_lookup(KIND_HIT, 0), KIND_HIT, 0, 0, 0, '0),
+          "check_lookup match");
+    check(!model.check_lookup(expect_lookup(KIND_HIT, 0), KIND_HIT, 1, 0, 0, '0),
+          "check_lookup way");
+    check(!model.check_lookup(
+          expect_lookup(KIND_ALLOCATE, 2, 1, 1, 39'h5), KIND_ALLOCATE, 2, 1, 0, 39'h5),
+          "check_lookup dirty");
+    model.set_verbose(1);
+    check(model.errors() == 3, "bypass: model errors");
+  endtask
+
+  // Sets wrap at 128 in the reduced build and not at full size
+  task automatic test_set_width();
+    atc_ref_model reduced = new(7);
+    atc_ref_model full = new(10);
+    ref_lookup_t  got;
+    for (int line = 0; line < 17; line++) begin
+      logic [47:0] addr = 48'(line * 128 + 3) << 9;
+      got = reduced.read(addr, 0);
+      if (line < 16) same(reduced, got, expect_lookup(KIND_ALLOCATE, line), "128-set fill");
+      else same(reduced, got, expect_lookup(KIND_ALLOCATE, 0, 1, 0, 39'd3), "128-set victim");
+      got = full.read(addr, 0);
+      same(full, got, expect_lookup(KIND_ALLOCATE, line / 8), "1024-set spread");
+    end
+  endtask
+
+  // Scoreboard: data ordering
+  task automatic test_scoreboard_data();
+    atc_scoreboard board = new(10);
+    logic [47:0] addr = line_addr(10, 5, 100, 2);
+    logic [47:0] other = line_addr(10, 6, 100, 2);
+    logic [511:0] start = atc_ref_init_line(addr[47:6]);
+    logic [511:0] a = {16{32'haaaa_aaaa}};
+    logic [511:0] b = {16{32'hbbbb_bbbb}};
+    logic [511:0] c = {16{32'hcccc_cccc}};
+    logic [511:0] mixed;
+    int unsigned baseline;
+
+    board.set_slice_id(3'd2);
+
+    // Untouched line reads the initial memory
+    board.ar_accepted(1, 8'h01, addr, 0, 0);
+    board.r_beat(9, 8'h01, start, RESP_OKAY, 1);
+    check(board.errors() == 0, "sb: initial read");
+
+    // Write done baseline the read must be seen
+    board.aw_accepted(10, 8'h11, addr, 0, 0);
+    board.w_beat(11, a, '1, 1);
+    board.b_resp(20, 8'h11, RESP_OKAY);
+    board.ar_accepted(25, 8'h02, addr, 0, 0);
+    board.r_beat(30, 8'h02, a, RESP_OKAY, 1);
+    check(board.errors() == 0, "sb: completed write seen");
+    baseline = board.errors();
+    board.set_verbose(0);
+    board.ar_accepted(31, 8'h02, addr, 0, 0);
+    board.r_beat(35, 8'h02, start, RESP_OKAY, 1);
+    board.set_verbose(1);
+    check(board.errors() == baseline + 1, "sb: stale data is caught");
+
+    // A write in flight at the AR may or may not be seen
+    board.aw_accepted(40, 8'h12, addr, 0, 0);
+    board.w_beat(41, b, '1, 1);
+    board.ar_accepted(42, 8'h03, addr, 0, 0);
+    board.ar_accepted(43, 8'h04, addr, 0, 0);
+    board.r_beat(48, 8'h03, a, RESP_OKAY, 1);
+    board.r_beat(49, 8'h04, b, RESP_OKAY, 1);
+    board.b_resp(50, 8'h12, RESP_OKAY);
+    check(board.errors() == baseline + 1, "sb: in-flight write either way");
+    board.set_verbose(0);
+    board.ar_accepted(60, 8'h05, addr, 0, 0);
+    board.r_beat(66, 8'h05, a, RESP_OKAY, 1);
+    board.set_verbose(1);
+    check(board.errors() == baseline + 2, "sb: overwritten data is caught");
+
+    // Overlapping writes with different IDs complete in either order
+    board.aw_accepted(100, 8'h21, addr, 0, 0);
+    board.aw_accepted(101, 8'h22, addr, 0, 0);
+    board.w_beat(101, a, '1, 1);
+    board.w_beat(102, c, '1, 1);
+    board.b_resp(110, 8'h21, RESP_OKAY);
+    board.b_resp(111, 8'h22, RESP_OKAY);
+    board.ar_accepted(120, 8'h06, addr, 0, 0);
+    board.ar_accepted(121, 8'h07, addr, 0, 0);
+    board.r_beat(125, 8'h06, a, RESP_OKAY, 1);
+    board.r_beat(126, 8'h07, c, RESP_OKAY, 1);
+    check(board.errors() == baseline + 2, "sb: concurrent writes either order");
+    board.set_verbose(0);
+    board.ar_accepted(122, 8'h08, addr, 0, 0);
+    board.r_beat(127, 8'h08, b, RESP_OKAY, 1);
+    board.set_verbose(1);
+    check(board.errors() == baseline + 3, "sb: value older than both is caught");
+
+    // Same-ID writes apply in acceptance order
+    board.aw_accepted(200, 8'h31, addr, 0, 0);
+    board.aw_accepted(201, 8'h31, addr, 0, 0);
+    board.w_beat(201, b, '1, 1);
+    board.w_beat(202, a, '1, 1);
+    board.b_resp(210, 8'h31, RESP_OKAY);
+    board.b_resp(211, 8'h31, RESP_OKAY);
+    board.ar_accepted(220, 8'h09, addr, 0, 0);
+    board.r_beat(225, 8'h09, a, RESP_OKAY, 1);
+    check(board.errors() == baseline + 3, "sb: same-ID order");
+    board.set_verbose(0);
+    board.ar_accepted(230, 8'h09, addr, 0, 0);
+    board.r_beat(235, 8'h09, b, RESP_OKAY, 1);
+    board.set_verbose(1);
+    check(board.errors() == baseline + 4, "sb: same-ID older value is caught");
+
+    // Partial strobes keep the other bytes
+    board.aw_accepted(300, 8'h41, addr, 0, 0);
+    board.w_beat(301, c, {32'h0, 32'hffff_ffff}, 1);
+    board.b_resp(305, 8'h41, RESP_OKAY);
+    mixed = {a[511:256], c[255:0]};
+    board.ar_accepted(310, 8'h0a, addr, 0, 0);
+    board.r_beat(315, 8'h0a, mixed, RESP_OKAY, 1);
+    check(board.errors() == baseline + 4, "sb: partial write");
+    mixed[300+:8] = 8'h5a;
+    board.set_verbose(0);
+    board.ar_accepted(320, 8'h0a, addr, 0, 0);
+    board.r_beat(325, 8'h0a, mixed, RESP_OKAY, 1);
+    board.set_verbose(1);
+    check(board.errors() == baseline + 5, "sb: one wrong byte is caught");
+
+    // Responses with one ID come back in order: data of the second read
+    // returned first does not match the first read
+    board.set_verbose(0);
+    board.ar_accepted(400, 8'h0b, other, 0, 0);
+    board.ar_accepted(401, 8'h0b, addr, 0, 0);
+    board.r_beat(405, 8'h0b, {a[511:256], c[255:0]}, RESP_OKAY, 1);
+    board.r_beat(406, 8'h0b, atc_ref_init_line(other[47:6]), RESP_OKAY, 1);
+    board.set_verbose(1);
+    check(board.errors() == baseline + 7, "sb: swapped same-ID responses are caught");
+
+    // Completed and overwritten writes are dropped
+    for (int step = 0; step < 200; step++) begin
+      board.aw_accepted(longint'(1000 + 10 * step), 8'h50, addr, 0, 0);
+      board.w_beat(longint'(1001 + 10 * step), {16{32'(step)}}, '1, 1);
+      board.b_resp(longint'(1005 + 10 * step), 8'h50, RESP_OKAY);
+    end
+    check(board.writes_kept(addr) <= 2, $sformatf("sb: %0d writes kept", board.writes_kept(addr)));
+    board.ar_accepted(5000, 8'h0c, addr, 0, 0);
+    board.r_beat(5008, 8'h0c, {16{32'd199}}, RESP_OKAY, 1);
+    check(board.errors() == baseline + 7, "sb: last of many writes");
+
+    // A reset restarts every line from memory
+    board.mem_write({other[47:6], 6'd0}, 1, {8{32'h7777_7777}}, 32'h0000_000f);
+    board.reset();
+    board.set_slice_id(3'd2);
+    mixed = atc_ref_init_line(other[47:6]);
+    mixed[256+:32] = 32'h7777_7777;
+    check(board.mem_beat({other[47:6], 6'd0}, 1) == mixed[511:256], "sb: memory beat");
+    board.ar_accepted(6000, 8'h0d, other, 0, 0);
+    board.r_beat(6008, 8'h0d, mixed, RESP_OKAY, 1);
+    board.ar_accepted(6001, 8'h0e, addr, 0, 0);
+    board.r_beat(6009, 8'h0e, start, RESP_OKAY, 1);
+    check(board.errors() == baseline + 7, "sb: reads after reset");
+    check(board.outstanding() == 0, "sb: drained");
+  endtask
+
+  // Scoreboard: responses and completeness
+  task automatic test_scoreboard_responses();
+    atc_scoreboard board = new(10);
+    logic [47:0] addr = line_addr(10, 1, 1, 0);
+    logic [47:0] foreign = line_addr(10, 1, 1, 5);
+
+    // Bursts and slice mismatch
+    board.ar_accepted(1, 8'h01, addr, 0, 3);
+    for (longint beat = 0; beat < 4; beat++)
+      board.r_beat(5 + beat, 8'h01, '0, RESP_SLVERR, beat == 3);
+    board.aw_accepted(2, 8'h02, addr, 0, 1);
+    board.w_beat(3, '0, '1, 0);
+    board.w_beat(4, '0, '1, 1);
+    board.b_resp(9, 8'h02, RESP_SLVERR);
+    board.ar_accepted(10, 8'h03, foreign, 0, 0);
+    board.r_beat(12, 8'h03, '0, RESP_DECERR, 1);
+    board.aw_accepted(11, 8'h04, foreign, 0, 0);
+    board.w_beat(12, '1, '1, 1);
+    board.b_resp(15, 8'h04, RESP_DECERR);
+    check(board.errors() == 0 && board.outstanding() == 0, "sb: error responses");
+    board.set_verbose(0);
+    board.ar_accepted(20, 8'h05, foreign, 0, 0);
+    board.r_beat(25, 8'h05, atc_ref_init_line(foreign[47:6]), RESP_OKAY, 1);
+    board.ar_accepted(21, 8'h06, addr, 0, 1);
+    board.r_beat(26, 8'h06, '0, RESP_SLVERR, 1);
+    board.r_beat(27, 8'h06, '0, RESP_SLVERR, 1);
+    board.aw_accepted(30, 8'h07, addr, 0, 0);
+    board.b_resp(31, 8'h07, RESP_OKAY);
+    board.r_beat(32, 8'h08, '0, RESP_OKAY, 1);
+    board.b_resp(33, 8'h09, RESP_OKAY);
+    board.w_beat(34, '0, '1, 1);
+    board.w_beat(35, '0, '1, 1);
+    board.ar_accepted(40, 8'h0a, addr, 0, 0);
+    board.report();
+    board.set_verbose(1);
+    // DECERR expected, early RLAST, B baseline W, stray R, stray B, stray W,
+    // read with no response, lookups never seen for the two plain requests
+    check(board.errors() == 9, $sformatf("sb: protocol faults, %0d errors", board.errors()));
+  endtask
+
+  // Scoreboard: lookup trace
+  task automatic test_scoreboard_lookups();
+    atc_scoreboard board = new(10);
+    int set = 77;
+    int unsigned baseline;
+    longint cycle = 100;
+
+    // Sixteen reads fill the set, installs follow
+    for (int line = 0; line < 16; line++) begin
+      logic [47:0] addr = line_addr(10, line + 1, set);
+      board.ar_accepted(cycle, 8'(line), addr, 1, 0);
+      board.lookup(cycle + 3, OP_READ, 1, addr[47:9], KIND_ALLOCATE, line, 0, '0);
+      cycle += 4;
+    end
+    check(board.errors() == 0, "sb: set fill");
+    for (int line = 0; line < 16; line++) begin
+      logic [47:0] addr = line_addr(10, line + 1, set);
+      board.lookup(cycle, OP_FILL, 0, addr[47:9], KIND_INSTALL, line, 0, '0);
+      cycle++;
+    end
+
+    // Hit, then the oldest way is the victim
+    board.ar_accepted(cycle, 8'h20, line_addr(10, 1, set), 2, 0);
+    board.lookup(cycle + 3, OP_READ, 2, laddr_of(line_addr(10, 1, set)), KIND_HIT, 0, 0, '0);
+    cycle += 4;
+    board.ar_accepted(cycle, 8'h21, line_addr(10, 20, set), 1, 0);
+    board.lookup(cycle + 3, OP_READ, 1, laddr_of(line_addr(10, 20, set)), KIND_ALLOCATE, 1, 1,
+                 laddr_of(line_addr(10, 2, set)));
+    cycle += 4;
+    board.ar_accepted(cycle, 8'h22, line_addr(10, 20, set), 3, 0);
+    board.lookup(cycle + 3, OP_READ, 3, laddr_of(line_addr(10, 20, set)), KIND_MERGE, 0, 0, '0);
+    cycle += 4;
+    board.aw_accepted(cycle, 8'h23, line_addr(10, 21, set), 1, 0);
+    board.lookup(cycle + 3, OP_WRITE, 1, laddr_of(line_addr(10, 21, set)), KIND_FULL_WRITE, 2, 1,
+                 laddr_of(line_addr(10, 3, set)));
+    cycle += 4;
+    check(board.errors() == 0, $sformatf(
+          "sb: hit, victim, merge, full write (%0d errors)", board.errors()));
+    check(board.hit_count(2) == 1 && board.miss_count(1) == 18 && board.evict_count(1
+          ) == 2 && board.miss_count(3) == 1, "sb: counters");
+
+    baseline = board.errors();
+    board.set_verbose(0);
+
+    // Victim not the LRU way, and a pending way as victim
+    board.ar_accepted(cycle, 8'h24, line_addr(10, 22, set), 1, 0);
+    board.lookup(cycle + 3, OP_READ, 1, laddr_of(line_addr(10, 22, set)), KIND_ALLOCATE, 1, 0, '0);
+    cycle += 4;
+    check(board.errors() == baseline + 2, $sformatf(
+          "sb: pending way as victim, %0d errors", board.errors() - baseline));
+
+    // Allocation outside the mask, long after the mask write
+    board.set_way_mask(4, 16'h00f0);
+    cycle += 100;
+    board.ar_accepted(cycle, 8'h25, line_addr(10, 1, set + 1), 4, 0);
+    board.lookup(cycle + 3, OP_READ, 4, laddr_of(line_addr(10, 1, set + 1)), KIND_ALLOCATE, 0, 0,
+                 '0);
+    cycle += 4;
+    check(board.errors() == baseline + 4, "sb: allocation outside the mask");
+
+    // A line allocated twice, a lookup without a request, a bypass with
+    // eligible ways and a hit on a line that is not there
+    board.ar_accepted(cycle, 8'h26, line_addr(10, 1, set + 1), 4, 0);
+    board.lookup(cycle + 3, OP_READ, 4, laddr_of(line_addr(10, 1, set + 1)), KIND_ALLOCATE, 5, 0,
+                 '0);
+    board.lookup(cycle + 4, OP_READ, 4, laddr_of(line_addr(10, 2, set + 1)), KIND_BYPASS, 0, 0, '0);
+    board.ar_accepted(cycle, 8'h27, line_addr(10, 3, set + 1), 4, 0);
+    board.lookup(cycle + 5, OP_READ, 4, laddr_of(line_addr(10, 3, set + 1)), KIND_HIT, 6, 0, '0);
+    cycle += 8;
+    board.set_verbose(1);
+    check(board.errors() == baseline + 9, $sformatf(
+          "sb: line faults, %0d errors", board.errors() - baseline));
+
+    // Zero mask bypasses without complaint
+    board.set_way_mask(9, 16'h0000);
+    cycle += 100;
+    board.ar_accepted(cycle, 8'h28, line_addr(10, 9, set + 2), 9, 0);
+    board.lookup(cycle + 3, OP_READ, 9, laddr_of(line_addr(10, 9, set + 2)), KIND_BYPASS, 0, 0, '0);
+    check(board.errors() == baseline + 9 && board.bypass_count(9) == 1, "sb: zero-mask bypass");
+
+    board.set_verbose(0);
+    board.check_counters(9, 0, 1, 1, 0);
+    board.check_counters(9, 0, 1, 0, 0);
+    board.set_verbose(1);
+    check(board.errors() == baseline + 10, "sb: counter comparison");
+  endtask
+
+  // Random in-order traffic: the exact model plays the slice for the
+  // scoreboard, so the two must agree on every lookup, byte and count
+  task automatic test_model_against_scoreboard(int set_w, int operations);
+    atc_ref_model model = new(set_w);
+    atc_scoreboard board = new(set_w);
+    longint cycle = 10;
+    int unsigned mismatches = 0;
+
+    board.set_slice_id(3'd1);
+    for (int step = 0; step < operations; step++) begin
+      int cls = $urandom_range(3);
+      logic [47:0] addr = line_addr(set_w, $urandom_range(40), $urandom_range(2), 1);
+      logic [7:0] id = 8'($urandom);
+      logic [511:0] data = {16{$urandom}};
+      logic [63:0] strb = {$urandom, $urandom};
+      ref_lookup_t got;
+      bit is_write;
+
+      if ($urandom_range(50) == 0) begin
+        logic [15:0] mask = 16'($urandom);
+        if ($urandom_range(3) == 0) mask = 16'h0000;
+        model.set_way_mask(cls, mask);
+        board.set_way_mask(cls, mask);
+      end
+      if ($urandom_range(4) == 0) strb = '1;
+
+      is_write = $urandom_range(1) == 0;
+      if (is_write) begin
+        board.aw_accepted(cycle, id, addr, cls, 0);
+        board.w_beat(cycle + 1, data, strb, 1);
+        got = model.write(addr, cls, data, strb);
+      end else begin
+        board.ar_accepted(cycle, id, addr, cls, 0);
+        got = model.read(addr, cls);
+      end
+      board.lookup(cycle + 3, is_write ? OP_WRITE : OP_READ, cls, addr[47:9], int'(got.kind),
+                   int'(got.way), got.evict, got.evict_laddr);
+
+      // Write back a dirty victim
+      if (got.evict && got.evict_dirty) begin
+        logic [ 47:0] victim = {got.evict_laddr, 3'd1, 6'd0};
+        logic [511:0] value = model.line(victim);
+        for (int beat = 0; beat < 2; beat++) begin
+          model.mem_write(victim, beat, value[256*beat+:256], '1);
+          board.mem_write(victim, beat, value[256*beat+:256], '1);
+        end
+      end
+
+      // Fetch and install
+      if (got.kind == 3'(KIND_ALLOCATE)) begin
+        if (!is_write && {board.mem_beat(addr, 1), board.mem_beat(addr, 0)} != model.line(addr))
+          mismatches++;
+        board.lookup(cycle + 4, OP_FILL, cls, addr[47:9], KIND_INSTALL, int'(got.way), 0, '0);
+      end
+
+      // Bypassed write goes to memory with its strobes
+      if (is_write && got.kind == 3'(KIND_BYPASS))
+        for (int beat = 0; beat < 2; beat++) begin
+          model.mem_write(addr, beat, data[256*beat+:256], strb[32*beat+:32]);
+          board.mem_write(addr, beat, data[256*beat+:256], strb[32*beat+:32]);
+        end
+
+      if (is_write) board.b_resp(cycle + 6, id, RESP_OKAY);
+      else board.r_beat(cycle + 6, id, model.line(addr), RESP_OKAY, 1);
+      cycle += 10;
+    end
+
+    for (int cls = 0; cls < 4; cls++)
+      check(model.hit_count(cls) == board.hit_count(cls) && model.miss_count(cls
+            ) == board.miss_count(cls) && model.bypass_count(cls) == board.bypass_count(cls
+            ) && model.evict_count(cls) == board.evict_count(cls), $sformatf(
+            "random SET_W %0d: class %0d counters differ", set_w, cls));
+    check(mismatches == 0, $sformatf("random: %0d fetches saw stale memory", mismatches));
+    check(model.check_memory() == 0, "random: memory check");
+    check(board.outstanding() == 0, "random: scoreboard drained");
+    check(board.errors() == 0 && model.errors() == 0, $sformatf(
+          "random SET_W %0d: %0d scoreboard and %0d model errors",
+          set_w,
+          board.errors(),
+          model.errors()
+          ));
+  endtask
+
+  initial begin
+    test_one_set(10, 5);
+    test_one_set(10, 1023);
+    test_one_set(7, 127);
+    test_masked_class();
+    test_dirty();
+    test_bypass();
+    test_set_width();
+    test_scoreboard_data();
+    test_scoreboard_responses();
+    test_scoreboard_lookups();
+    test_model_against_scoreboard(10, 20000);
+    test_model_against_scoreboard(7, 20000);
+    if (failures == 0) $display("PASS: reference model self-test");
+    else $display("FAIL: reference model self-test, %0d failures", failures);
+    $finish;
+  end
+endmodule
