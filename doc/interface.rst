@@ -129,16 +129,20 @@ are not ordered against each other by ID.
 
 Data seen by a read:
 
-* A read returns, for every byte, the value of the latest write to that byte
-  whose B was sent before the read's AR handshake, or of any write to that
-  byte that is in flight at the same time (AW accepted, B not yet sent at the
-  read's AR handshake, or accepted after it but before the read's R). With
-  one requester that waits for each response before the next request, the
-  result is exact.
-* Two writes with the same ID to the same line are applied in acceptance
-  order. Two writes with different IDs that are in flight at the same time
-  and overlap are applied in an order that is free, and each byte ends with
-  the value of one of them.
+* Writes take effect one at a time. A write accepted after another write's B
+  takes effect after it, and two writes with the same ID to the same line
+  take effect in acceptance order. The order of other writes that overlap in
+  time is free, and each byte then ends with the value of one of them.
+* A read returns, for every byte, either the value left by the writes whose B
+  was sent before the read's AR handshake (the one of them that took effect
+  last, by the rules above), or the value of any write to that byte that was
+  accepted before the read's R beat and had no B at the read's AR handshake.
+  With one requester that waits for each response before the next request,
+  the result is exact.
+* A read that misses is answered only after its line has been installed in
+  the cache, and a write that misses gets its B only after that too. A
+  requester that waits for each response therefore finds the line resident
+  on its next access, unless it was evicted by a later lookup.
 
 Every read returns the latest write to its bytes through eviction, the
 write-back buffer and refill. Memory seen downstream receives the slice's
@@ -257,7 +261,7 @@ Write-back         AW with AWID = buffer index (0 to 15), AWLEN 1, AWSIZE 5,
 
 At most 32 fetches and 16 write-backs are outstanding. Read data may return
 in any order between IDs, and beats of different IDs may interleave. RREADY
-and BREADY are always high. For one line, a write-back is not issued while an
+and BREADY are high from the second cycle after reset on. For one line, a write-back is not issued while an
 older write-back of that line has no B, and no fetch of a line is issued
 while that line is in the write-back buffer.
 
@@ -326,7 +330,8 @@ Notes on the registers:
 * ``STATUS.READY`` is set when the init sweep after reset has finished.
   ``STATUS.IDLE`` is set when no request is in the slice (trackers, pipeline,
   MSHRs and write-back buffer empty).
-* Counters count lookups that complete, once each, and wrap at 2^32. Any
+* Counters count lookups that complete, once each, and wrap at 2^32. They
+  are exact once the slice is idle. Any
   write clears a counter. A hit counts in ``HIT``. Every other completed
   lookup of a read or write counts in ``MISS``, and a bypass also in
   ``BYPASS``. ``EVICT`` counts valid victims (clean or dirty).
@@ -335,7 +340,9 @@ Notes on the registers:
   reserves of all classes together. A write that would make MAX zero, RESERVE
   larger than MAX, or the sum of all RESERVE fields larger than 31 is refused
   with PSLVERR and changes nothing.
-* ``WAY_MASK`` may be zero: every miss of that class then bypasses.
+* ``WAY_MASK`` may be zero: every miss of that class then bypasses. A new
+  mask applies to lookups that complete more than 8 cycles after the APB
+  write; lookups in between may use either mask.
 * ``CTRL.POLICY`` may only change while ``CTRL.QUIESCE`` is set and
   ``STATUS.IDLE`` reads 1; any other write of a new value is refused with
   PSLVERR. Values other than those implemented are refused with PSLVERR.
