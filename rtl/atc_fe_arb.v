@@ -58,7 +58,10 @@ module atc_fe_arb (
   `include "atc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Return queue of each class
+  // Return queue of each class. When the first op of a class returns, at
+  // most three more of it sit in S2, S1 and the grant of that cycle, and no
+  // new request of the class is granted while its queue is not empty, so
+  // four entries cannot overflow.
   localparam RET_DEPTH = 4;
   localparam RET_PTR_W = 2;
   localparam RET_CNT_W = 3;
@@ -76,9 +79,14 @@ module atc_fe_arb (
   integer                         k;
 
   // Class queues
-  wire    [          CLASSES-1:0] rdq_nonempty;
+  wire    [          CLASSES-1:0] rdq_nonempty_next;
+  // Reads need no readiness check at the head
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [ CLASSES*RD_TRK_W-1:0] rdq_head_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [ CLASSES*RD_TRK_W-1:0] rdq_head;
-  wire    [          CLASSES-1:0] wrq_nonempty;
+  wire    [          CLASSES-1:0] wrq_nonempty_next;
+  wire    [ CLASSES*WR_TRK_W-1:0] wrq_head_next;
   wire    [ CLASSES*WR_TRK_W-1:0] wrq_head;
   reg                             rd_pop;
   reg                             wr_pop;
@@ -97,6 +105,12 @@ module atc_fe_arb (
   wire                            ret_push;
   reg                             ret_pop;
 
+  // Install offers, registered
+  reg     [          CLASSES-1:0] inst_req_reg;
+  reg     [   CLASSES*MSHR_W-1:0] inst_idx_reg;
+  reg     [          CLASSES-1:0] inst_granted_reg;
+  reg     [          CLASSES-1:0] inst_granted_next;
+
   // Turn state
   reg     [          CLASSES-1:0] prefer_write_reg;
   reg     [          CLASSES-1:0] prefer_write_next;
@@ -107,9 +121,18 @@ module atc_fe_arb (
   reg     [        DWQ_CNT_W-1:0] credit_reg;
   reg     [        DWQ_CNT_W-1:0] credit_next;
 
+  // Per-class eligibility, kept in registers so that the arbiter starts
+  // from flops
+  reg     [          CLASSES-1:0] elig_return_reg;
+  reg     [          CLASSES-1:0] elig_return_next;
+  reg     [          CLASSES-1:0] elig_read_reg;
+  reg     [          CLASSES-1:0] elig_read_next;
+  reg     [          CLASSES-1:0] elig_write_reg;
+  reg     [          CLASSES-1:0] elig_write_next;
+  reg                             ret_empty_next;
+
   // Per-class offers
   wire                            credit_ok;
-  reg     [          CLASSES-1:0] ret_nonempty;
   reg     [          CLASSES-1:0] cls_req;
   reg     [    CLASSES*SRC_W-1:0] cand_src;
   reg     [     CLASSES*OP_W-1:0] cand_op;
@@ -117,7 +140,7 @@ module atc_fe_arb (
   reg     [  CLS_W+RET_PTR_W-1:0] ret_slot;
   reg                             ret_head_write;
   reg     [            IDX_W-1:0] ret_head_idx;
-  reg     [         WR_TRK_W-1:0] wr_head_idx;
+  reg     [         WR_TRK_W-1:0] wr_head_next_idx;
   reg                             offer_install;
   reg                             offer_return;
   reg                             offer_read;
@@ -146,16 +169,17 @@ module atc_fe_arb (
       .CLASSES(CLASSES),
       .CLS_W  (CLS_W)
   ) u_rdq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(rd_push_valid),
-      .push_cls  (rd_push_cls),
-      .push_idx  (rd_push_idx),
-      .pop_valid (rd_pop),
-      .pop_cls   (win_cls),
-      .pop_idx   (win_idx),
-      .nonempty  (rdq_nonempty),
-      .head      (rdq_head)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (rd_push_valid),
+      .push_cls     (rd_push_cls),
+      .push_idx     (rd_push_idx),
+      .pop_valid    (rd_pop),
+      .pop_cls      (win_cls),
+      .pop_idx      (win_idx),
+      .head         (rdq_head),
+      .nonempty_next(rdq_nonempty_next),
+      .head_next    (rdq_head_next)
   );
 
   atc_fe_classq #(
@@ -164,19 +188,43 @@ module atc_fe_arb (
       .CLASSES(CLASSES),
       .CLS_W  (CLS_W)
   ) u_wrq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(wr_push_valid),
-      .push_cls  (wr_push_cls),
-      .push_idx  (wr_push_idx),
-      .pop_valid (wr_pop),
-      .pop_cls   (win_cls),
-      .pop_idx   (win_idx[WR_TRK_W-1:0]),
-      .nonempty  (wrq_nonempty),
-      .head      (wrq_head)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (wr_push_valid),
+      .push_cls     (wr_push_cls),
+      .push_idx     (wr_push_idx),
+      .pop_valid    (wr_pop),
+      .pop_cls      (win_cls),
+      .pop_idx      (win_idx[WR_TRK_W-1:0]),
+      .head         (wrq_head),
+      .nonempty_next(wrq_nonempty_next),
+      .head_next    (wrq_head_next)
   );
 
   assign credit_ok = credit_reg != {DWQ_CNT_W{1'b0}};
+
+  // The offers come late from the MSHR file, so we take them one cycle
+  // later. An offer is held until granted, but the copy taken in the cycle
+  // of its grant is stale and is masked for one cycle.
+  always @* begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      inst_granted_next[c] = inst_grant_valid && (win_cls == c[CLS_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inst_req_reg     <= {CLASSES{1'b0}};
+      inst_granted_reg <= {CLASSES{1'b0}};
+    end else begin
+      inst_req_reg     <= inst_req;
+      inst_granted_reg <= inst_granted_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    inst_idx_reg <= inst_req_idx;
+  end
 
   // Offers of each class
   always @* begin
@@ -185,30 +233,28 @@ module atc_fe_arb (
     cand_op  = {(CLASSES * OP_W) {1'b0}};
     cand_idx = {(CLASSES * IDX_W) {1'b0}};
     for (c = 0; c < CLASSES; c = c + 1) begin
-      ret_nonempty[c] = ret_count_reg[c*RET_CNT_W+:RET_CNT_W] != {RET_CNT_W{1'b0}};
       ret_slot = {c[CLS_W-1:0], ret_rd_ptr_reg[c*RET_PTR_W+:RET_PTR_W]};
       ret_head_write = ret_write_reg[ret_slot];
       ret_head_idx = ret_idx_reg[ret_slot];
-      wr_head_idx = wrq_head[c*WR_TRK_W+:WR_TRK_W];
 
-      offer_install = inst_req[c] && credit_ok;
-      offer_return = ret_nonempty[c] && !hold_reg[c] && (!ret_head_write || credit_ok);
-      offer_read = !ret_nonempty[c] && rdq_nonempty[c];
-      offer_write = !ret_nonempty[c] && wrq_nonempty[c] && wr_ready[wr_head_idx] && credit_ok;
+      offer_install = inst_req_reg[c] && !inst_granted_reg[c] && credit_ok;
+      offer_return = elig_return_reg[c] && (!ret_head_write || credit_ok);
+      offer_read = elig_read_reg[c];
+      offer_write = elig_write_reg[c] && credit_ok;
       cls_req[c] = offer_install || offer_return || offer_read || offer_write;
 
       if (offer_install) begin
         cand_src[c*SRC_W+:SRC_W] = SRC_INSTALL;
         cand_op[c*OP_W+:OP_W]    = OP_INSTALL;
-        cand_idx[c*IDX_W+:IDX_W] = {1'b0, inst_req_idx[c*MSHR_W+:MSHR_W]};
-      end else if (ret_nonempty[c]) begin
+        cand_idx[c*IDX_W+:IDX_W] = {1'b0, inst_idx_reg[c*MSHR_W+:MSHR_W]};
+      end else if (offer_return) begin
         cand_src[c*SRC_W+:SRC_W] = SRC_RETURN;
         cand_op[c*OP_W+:OP_W]    = ret_head_write ? OP_WRITE : OP_READ;
         cand_idx[c*IDX_W+:IDX_W] = ret_head_idx;
       end else if (offer_write && (!offer_read || prefer_write_reg[c])) begin
         cand_src[c*SRC_W+:SRC_W] = SRC_WRITE;
         cand_op[c*OP_W+:OP_W]    = OP_WRITE;
-        cand_idx[c*IDX_W+:IDX_W] = {1'b0, wr_head_idx};
+        cand_idx[c*IDX_W+:IDX_W] = {1'b0, wrq_head[c*WR_TRK_W+:WR_TRK_W]};
       end else begin
         cand_src[c*SRC_W+:SRC_W] = SRC_READ;
         cand_op[c*OP_W+:OP_W]    = OP_READ;
@@ -308,6 +354,19 @@ module atc_fe_arb (
     end
   end
 
+  // Eligibility for the next cycle. A write head that gets ready in this
+  // cycle is seen one cycle later, which is only conservative because a
+  // queued write never loses its readiness.
+  always @* begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      ret_empty_next = ret_count_next[c*RET_CNT_W+:RET_CNT_W] == {RET_CNT_W{1'b0}};
+      wr_head_next_idx = wrq_head_next[c*WR_TRK_W+:WR_TRK_W];
+      elig_return_next[c] = !ret_empty_next && !hold_next[c];
+      elig_read_next[c] = ret_empty_next && rdq_nonempty_next[c];
+      elig_write_next[c] = ret_empty_next && wrq_nonempty_next[c] && wr_ready[wr_head_next_idx];
+    end
+  end
+
   // Turn state and credits
   always @* begin
     prefer_write_next = prefer_write_reg;
@@ -342,6 +401,9 @@ module atc_fe_arb (
       ret_wr_ptr_reg   <= {(CLASSES * RET_PTR_W) {1'b0}};
       ret_count_reg    <= {(CLASSES * RET_CNT_W) {1'b0}};
       hold_reg         <= {CLASSES{1'b0}};
+      elig_return_reg  <= {CLASSES{1'b0}};
+      elig_read_reg    <= {CLASSES{1'b0}};
+      elig_write_reg   <= {CLASSES{1'b0}};
       prefer_write_reg <= {CLASSES{1'b0}};
       rr_mask_reg      <= {CLASSES{1'b0}};
       maint_count_reg  <= 3'd0;
@@ -351,6 +413,9 @@ module atc_fe_arb (
       ret_wr_ptr_reg   <= ret_wr_ptr_next;
       ret_count_reg    <= ret_count_next;
       hold_reg         <= hold_next;
+      elig_return_reg  <= elig_return_next;
+      elig_read_reg    <= elig_read_next;
+      elig_write_reg   <= elig_write_next;
       prefer_write_reg <= prefer_write_next;
       rr_mask_reg      <= rr_mask_next;
       maint_count_reg  <= maint_count_next;

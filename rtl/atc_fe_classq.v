@@ -18,20 +18,21 @@ module atc_fe_classq #(
     input wire [  CLS_W-1:0] pop_cls,
     input wire [ENTRY_W-1:0] pop_idx,
 
-    output wire [        CLASSES-1:0] nonempty,
-    output wire [CLASSES*ENTRY_W-1:0] head
+    output wire [CLASSES*ENTRY_W-1:0] head,
+
+    // State after this cycle, for eligibility kept in registers
+    output reg [        CLASSES-1:0] nonempty_next,
+    output reg [CLASSES*ENTRY_W-1:0] head_next
 );
 
   integer                       c;
   integer                       i;
 
   reg     [        CLASSES-1:0] nonempty_reg;
-  reg     [        CLASSES-1:0] nonempty_next;
   reg     [CLASSES*ENTRY_W-1:0] head_reg;
-  reg     [CLASSES*ENTRY_W-1:0] head_next;
   reg     [CLASSES*ENTRY_W-1:0] tail_reg;
   reg     [CLASSES*ENTRY_W-1:0] tail_next;
-  reg     [        ENTRY_W-1:0] next_reg      [0:ENTRIES-1];
+  reg     [        ENTRY_W-1:0] next_reg     [0:ENTRIES-1];
 
   reg                           push_here;
   reg                           pop_here;
@@ -84,7 +85,6 @@ module atc_fe_classq #(
     end
   end
 
-  assign nonempty = nonempty_reg;
-  assign head     = head_reg;
+  assign head = head_reg;
 
 endmodule

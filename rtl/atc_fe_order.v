@@ -193,7 +193,7 @@ module atc_fe_order #(
       if (alloc_valid && id_match[i]) begin
         succ_reg[i] <= free_idx;
       end
-      if (alloc_valid && pass_match[i]) begin
+      if (alloc_valid && same_id[i] && pass_tail_reg[i]) begin
         pass_succ_reg[i] <= free_idx;
       end
     end

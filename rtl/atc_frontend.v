@@ -223,7 +223,10 @@ module atc_frontend #(
       .ordered     (rd_ordered)
   );
 
-  // Write tracker. Error writes never reach S3 and stay out of the pass order.
+  // Write tracker. We issue the writes of one ID one at a time through S3,
+  // whatever their lines, which is stricter than the same-line rule and
+  // needs no line compare. Error writes never reach S3 and stay out of this
+  // order.
   assign wr_pass = s3_valid && (s3_op == OP_WRITE) && (s3_kind != KIND_RETURN);
 
   atc_fe_order #(
