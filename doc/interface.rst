@@ -220,13 +220,73 @@ rank was below the old rank. The victim is the eligible way with the largest
 rank. Because ranks span all ways, another class's accesses never change the
 order among one class's ways.
 
-Other policies
-~~~~~~~~~~~~~~
+RRIP policies
+~~~~~~~~~~~~~
 
-SRRIP, BRRIP, DRRIP and PDP follow the policy specification (Recency-Based
-Cache Replacement Policies, sections on SRRIP, BRRIP and PDP). The slice's
-exact parameters are given here when those policies are enabled in the RTL;
-``CTRL.POLICY`` accepts only LRU until then.
+SRRIP, BRRIP and DRRIP follow the policy specification (Recency-Based Cache
+Replacement Policies, sections on SRRIP and BRRIP) with a 2-bit re-reference
+prediction value (RRPV) per way. After the init sweep every way has RRPV 3.
+
+* A hit, and a merge into a reserved way, set the way's RRPV to 0.
+* An allocation or a full write with no invalid eligible way first ages the
+  class's eligible ways: with ``m`` the largest RRPV among them, ``3 - m`` is
+  added to each of them, once. The victim is then the lowest-index eligible
+  way with RRPV 3. Only the accessing class's eligible ways age, so another
+  class's accesses never age a class's lines. When an invalid eligible way
+  exists it is taken and nothing ages.
+* The new line's RRPV is 2 under SRRIP. Under BRRIP it is 3, or 2 when the
+  class's draw succeeds (below).
+* DRRIP keeps a 10-bit selector ``PSEL[c]`` per class, 512 after reset. Set
+  ``s`` is an SRRIP leader when ``s[L-1:0] == s[SET_W-1:5]`` and a BRRIP
+  leader when ``s[L-1:0] == ~s[SET_W-1:5]``, with ``L = SET_W - 5`` (32
+  leaders of each kind at both sizes). A miss of class c (a completed lookup
+  counted in ``MISS``) in an SRRIP leader adds 1 to ``PSEL[c]`` (saturating at
+  1023), in a BRRIP leader subtracts 1 (saturating at 0). Leaders insert by
+  their own policy. Other sets insert as BRRIP while ``PSEL[c][9]`` is 1 and as
+  SRRIP otherwise.
+
+Draws. Each class has a 16-bit LFSR, ``0xACE1 ^ c`` after reset and after a
+state reset. A draw steps it once: the new bit is ``r[15] ^ r[13] ^ r[12] ^
+r[10]`` and ``r`` becomes ``{r[14:0], new}``. A BRRIP draw succeeds when the
+low ``k`` bits of the new value are all zero, with ``k`` = 4, 5, 6 or 7 for
+``EPSILON`` 0 to 3 (probability 1/16 to 1/128). A draw is made for every
+insertion that uses BRRIP, and for every PDP access (below), and at no other
+time.
+
+PDP
+~~~
+
+PDP follows the policy specification (section on PDP). Each way holds a
+remaining protecting distance (RPD) of 0 to 15 steps. Each class has a
+protecting distance ``PD[c]`` of 1 to 64 accesses, 16 after reset. A line is
+protected while its RPD is above 0.
+
+* On every completed read or write lookup of class c, one draw is made from
+  the class's LFSR, with ``r`` the new value. If ``PD[c]`` is at most 16, or
+  ``r[7:0] < 4096 / PD[c]`` (rounded down), each of the class's eligible ways
+  with RPD above 0 loses one step. This happens before the lookup's own
+  action, which sees the aged values.
+* A hit, a merge into a reserved way, an allocation and a full write set the
+  way's RPD to ``min(PD[c], 15)``.
+* The victim is an invalid eligible way first, otherwise the lowest-index
+  eligible way with RPD 0. When every eligible way is protected, the miss
+  bypasses.
+
+The protecting distance is learned per class from 32 sampled sets, the sets
+with ``s[SET_W-6:0] == 0``. For each sampled set and class the slice keeps the
+class's access count to that set and the last four distinct lines that the
+class accessed there, each with the count at its last access. An access by
+class c to a sampled set increments that count. If its line is among the
+four, it is a reuse at distance ``d`` (the count difference), and bin
+``min(d, 64) - 1`` of the class's 64-bin histogram is incremented and the
+entry's count updated. Otherwise the line replaces the oldest entry.
+
+Epochs are counted per class in the class's own sampled accesses,
+``PDP_CFG.EPOCH`` of them. At the end of epoch k the class's histogram is
+frozen and a new one starts. The smallest distance ``d`` for which the bins 1
+to ``d`` together hold at least ``COVER/16`` of all reuses in the frozen
+histogram becomes the class's new PD, used from the first access of epoch
+k + 2. A class with no reuses in an epoch keeps its PD.
 
 Errors
 ~~~~~~
@@ -343,9 +403,15 @@ Notes on the registers:
 * ``WAY_MASK`` may be zero: every miss of that class then bypasses. A new
   mask applies to lookups that complete more than 8 cycles after the APB
   write; lookups in between may use either mask.
-* ``CTRL.POLICY`` may only change while ``CTRL.QUIESCE`` is set and
-  ``STATUS.IDLE`` reads 1; any other write of a new value is refused with
-  PSLVERR. Values other than those implemented are refused with PSLVERR.
+* ``CTRL.POLICY`` is 0 LRU, 1 SRRIP, 2 BRRIP, 3 DRRIP, 4 PDP. It may only
+  change while ``CTRL.QUIESCE`` is set and ``STATUS.IDLE`` reads 1; any other
+  write of a new value is refused with PSLVERR, as are values above 4 and
+  policies not yet built. A change starts a state reset: every set's state
+  row returns to its initial value, and ``PSEL``, ``PD``, histograms and
+  LFSRs return to their reset values, while ``STATUS.STATE_RESET`` is 1.
+  Tags and data are kept.
+* ``PDP_CFG.EPOCH`` is at least 1024; smaller values are refused with
+  PSLVERR.
 * ``PDP_CFG`` resets to 0x1000000E (EPOCH 4096, COVER 14).
 * Fields marked as maintenance, quiesce, poison and the policy parameters
   are described with their features; until a feature is built its
