@@ -279,14 +279,17 @@ class accessed there, each with the count at its last access. An access by
 class c to a sampled set increments that count. If its line is among the
 four, it is a reuse at distance ``d`` (the count difference), and bin
 ``min(d, 64) - 1`` of the class's 64-bin histogram is incremented and the
-entry's count updated. Otherwise the line replaces the oldest entry.
+entry's count updated. Otherwise the line replaces the oldest entry. Counts
+are 8 bits wide and ``d`` is their difference modulo 256, with 0 read as 256.
+Histogram bins saturate at 65535.
 
 Epochs are counted per class in the class's own sampled accesses,
 ``PDP_CFG.EPOCH`` of them. At the end of epoch k the class's histogram is
 frozen and a new one starts. The smallest distance ``d`` for which the bins 1
 to ``d`` together hold at least ``COVER/16`` of all reuses in the frozen
-histogram becomes the class's new PD, used from the first access of epoch
-k + 2. A class with no reuses in an epoch keeps its PD.
+histogram becomes the class's PD right after the last sampled access of
+epoch k + 1, so it steers the lookups that follow that access. A class with
+no reuses in an epoch keeps its PD.
 
 Errors
 ~~~~~~
