@@ -1,0 +1,167 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. They worked concrete cases
+through it and reported the faults they could show. A second reading of the
+plan added five cases. Each row gives the failing case, its severity, the fix
+now in the design (or the reason for none) and the test or run that covers
+it. A test named here that does not exist yet says so.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Single-ID read stream, class maximum 4, write-back buffer full. The
+       oldest read waits for a buffer entry while four younger reads hold the
+       class's MSHRs, which were only freed once their reads were sent.
+     - Hang
+     - Waiting reads are copied into their own reorder-buffer slots and the
+       MSHR frees after its install and the copies, never waiting on
+       response order.
+     - Directed test ``rv1_single_id_quota`` (not written yet); random
+       ``random_multi`` with few IDs
+   * - 2
+     - Two partial-write hits to one line in consecutive cycles: the second
+       merges onto the old line and erases the first write's bytes. Same for
+       a victim read behind a partial write.
+     - Data corruption
+     - The merged D4 line is forwarded into younger operations on the same
+       set and way in D1 to D3, and every array write is queued from D4 in
+       S3 order.
+     - Data unit testbench (back-to-back partial writes at distances 1 to
+       3); directed top-level test ``rv2_partial_burst`` (not written yet)
+   * - 3
+     - Back-to-back partial-write hits to one bank fill the data write
+       queue with six writers still in flight.
+     - Data loss
+     - Writers are issued only against queue credits that count every writer
+       between issue and D4, and a full queue leaves an issue slot empty.
+     - Queue-overflow assertion in the data unit checker; directed test
+       ``rv3_bank_writes`` (not written yet)
+   * - 4
+     - PDP ageing drew from an LFSR that stepped only on BRRIP insertions, so
+       in PDP mode it never moved.
+     - Wrong policy
+     - The class LFSR steps on every draw, BRRIP insertion or PDP access.
+     - Learning unit testbench; model-exact PDP test (not written yet)
+   * - 5
+     - Two accesses to one sampled set in consecutive cycles lose a
+       read-modify-write, and a neighbour's accesses ended a class's epoch.
+     - Wrong learning, broken isolation
+     - Sampler and histogram are two-port RAMs with forwarding, epochs are
+       per class, the histogram is double-buffered, and a PD applies from
+       the end of the following epoch.
+     - Learning unit testbench (back-to-back sampled accesses); PDP isolation
+       test (not written yet)
+   * - 6
+     - A dirty line with an uncorrectable word is written back with fresh
+       ECC, and a later read returns wrong data with OKAY. A write-back with
+       an error response leaves stale memory the same way.
+     - Silent corruption
+     - An 8-entry poison table answers every read of a poisoned line with
+       SLVERR until a full-line write or software clears it.
+     - Not built yet; error-injection tests planned
+   * - 7
+     - A clean reports done while a dirty line's write-back still waits for
+       its B, and a reset then loses the write.
+     - Lost data
+     - Maintenance done also waits for every write-back buffer entry valid
+       when the command started.
+     - Not built yet; directed clean with B held planned
+   * - 8
+     - A class with maximum 0, or reserves adding to 32, can never allocate
+       and pins the replay queue, so other classes hang.
+     - Hang
+     - Such quota writes are refused with PSLVERR, and a held class is
+       released when its own MSHR or buffer count drops.
+     - ``regs`` test (refused quota writes); held-class test not written yet
+   * - 9
+     - Back-to-back reads of lines in the write-back buffer starve W beats,
+       and hit counts depend on how long an entry stays.
+     - Starvation, broken isolation
+     - A lookup that finds its line in the write-back buffer is a miss. It
+       waits until the entry has its B and is then looked up again, so the
+       buffer's read port serves W beats alone and the outcome does not
+       depend on the entry's lifetime.
+     - ``lru_exact`` (evicted dirty lines read back); polling test with
+       memory stalled not written yet
+   * - 10
+     - At the sizing point a streaming class's lookups and installs fill the
+       pipeline, and with installs granted first a protected class's hit
+       latency reached 17 cycles at the 99th percentile.
+     - Missed isolation target
+     - Installs are charged to their own class's round-robin turn.
+     - Isolation test (not written yet)
+   * - 11
+     - A neighbour's full-line write misses with dirty victims take all 16
+       write-back entries, and a protected class's miss with a dirty victim
+       then holds its whole class.
+     - Broken isolation
+     - A per-class write-back buffer cap (``WB_CAP``, default 8).
+     - Write-back buffer checker (cap); isolation test with a full-line write
+       streamer not written yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or status
+     - Covered by
+   * - 1
+     - A miss on a line that sits in both a full and a later partial
+       write-back entry is filled from the full one and loses the partial
+       write.
+     - Data corruption
+     - Already handled: a lookup that finds its line in the write-back
+       buffer never copies from it. It waits until every entry of the line
+       has its B, and memory then holds both writes in order.
+     - Message model (a fetch while the line is buffered is an error);
+       directed test not written yet
+   * - 2
+     - A bypass MSHR freed outside S3 is matched in S2 by a younger read,
+       which then waits on a freed or reused entry.
+     - Hang or wrong data
+     - Already handled: every MSHR, also a bypass or failed one, leaves the
+       CAM only through its install in S3, and S3 corrects the younger
+       operation's match. No copy from the write-back buffer exists.
+     - Pipeline model (install correction); MSHR unit testbench
+   * - 3
+     - Two partial writes three cycles apart: the first is being queued from
+       D4 while the second looks up the queue in D1, misses it, and merges
+       onto the old line.
+     - Data corruption
+     - Fixed: the D4 line of every write is forwarded into D1 as well as D2
+       and D3, and every write is queued from D4 in S3 order.
+     - Data unit testbench (distance 3)
+   * - 4
+     - A line evicted into the write-back buffer during a range clean is
+       neither valid at the command start nor caused by the command, so done
+       is reported before memory holds it.
+     - Stale memory seen by software
+     - Not built yet. The rule for the specification: done waits for the B
+       of every write-back entry valid when the last maintenance operation
+       passes S3.
+     - Planned with maintenance
+   * - 5
+     - A streaming class fills all 64 read trackers, and another class's hits
+       wait outside the slice behind ARREADY.
+     - Broken isolation at the port
+     - Still open. A fix needs per-class tracker reserves and credits
+       exported to the interconnect, which changes the port list.
+     - Listed in the known issues
