@@ -152,6 +152,7 @@ Plusarg          Meaning
 ``+WB_CAP``      WB_CAP value
 ``+BSTALL``      Hold every downstream B now and then for 300 to 2,000 cycles
 ``+ZERO_MASK``   Give the first class a zero way mask
+``+MASKS``       0 keeps every way mask at its reset value
 ``+BP``          RREADY and BREADY duty cycle in percent (default 60)
 ``+ERR_PCT``     Percentage of bursts and slice mismatches (default 2)
 ``+SEED``        Random seed

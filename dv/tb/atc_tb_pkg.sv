@@ -555,6 +555,9 @@ package atc_tb_pkg;
         fetch_resp[id] = AXI_SLVERR;
         fetch_errors[addr]--;
       end
+      if (env.verbose)
+        env.note($sformatf("fetch %012h ARID %0d resp %0d %0h", addr, id, fetch_resp[id],
+                           {fetch_data[id][1], fetch_data[id][0]}));
       if (fetch_count.exists(addr)) fetch_count[addr]++;
       else fetch_count[addr] = 1;
       fetch_outstanding++;
@@ -733,6 +736,7 @@ package atc_tb_pkg;
     longint last_progress;
     longint watchdog_limit;
     longint max_cycles;
+    longint reset_edges;
     bit finished;
 
     atc_ref_model model;
@@ -759,6 +763,7 @@ package atc_tb_pkg;
     longint trace_installs;
     longint lookups;
     bit keep_trace;
+    bit verbose;
     trace_event_t trace_log[$];
 
     // Requests that reach the cache, by class
@@ -778,10 +783,12 @@ package atc_tb_pkg;
       last_progress = 0;
       watchdog_limit = 20000;
       max_cycles = 20_000_000;
+      reset_edges = 0;
       finished = 0;
       exact = 0;
       exact_mismatches = 0;
       keep_trace = 0;
+      verbose = 0;
       release_cycle = 0;
       first_upstream_ready = -1;
       model = new(set_w);
@@ -859,6 +866,8 @@ package atc_tb_pkg;
     endfunction
 
     function void mem_write(bit [47:0] line_addr, int beat, bit [255:0] data, bit [31:0] strb);
+      if (verbose)
+        note($sformatf("memory write %012h beat %0d strobes %08h %0h", line_addr, beat, strb, data));
       model.mem_write(line_addr, beat, data, strb);
       if (sb != null) sb.mem_write(line_addr, beat, data, strb);
     endfunction
@@ -872,25 +881,34 @@ package atc_tb_pkg;
       requester.send(req);
     endfunction
 
+    function void log_request(string what, atc_req req);
+      if (verbose) note($sformatf("%s %s", what, req.describe()));
+    endfunction
+
     function void on_ar_accepted(atc_req req);
+      log_request("accepted", req);
       if (reaches_cache(req)) cached_requests[req.cls]++;
       if (sb != null) sb.ar_accepted(cycle, req.id, req.addr, req.cls, req.len);
     endfunction
 
     function void on_aw_accepted(atc_req req);
+      log_request("accepted", req);
       if (reaches_cache(req)) cached_requests[req.cls]++;
       if (sb != null) sb.aw_accepted(cycle, req.id, req.addr, req.cls, req.len);
     endfunction
 
     function void on_w_beat(atc_req req, bit [511:0] data, bit [63:0] strb, bit last);
+      if (verbose) note($sformatf("W %0h strobes %016h", data, strb));
       if (sb != null) sb.w_beat(cycle, data, strb, last);
     endfunction
 
     function void sb_r_beat(bit [7:0] id, bit [511:0] data, bit [1:0] resp, bit last);
+      if (verbose) note($sformatf("R id %02h resp %0d %0h", id, resp, data));
       if (sb != null) sb.r_beat(cycle, id, data, resp, last);
     endfunction
 
     function void sb_b_resp(bit [7:0] id, bit [1:0] resp);
+      if (verbose) note($sformatf("B id %02h resp %0d", id, resp));
       if (sb != null) sb.b_resp(cycle, id, resp);
     endfunction
 
@@ -913,6 +931,10 @@ package atc_tb_pkg;
       event_now.evict_laddr = vif.s3_evict_laddr;
       lookups++;
       if (keep_trace) trace_log.push_back(event_now);
+      if (verbose)
+        note($sformatf("lookup op %0d class %0d line %010h kind %0d way %0d evict %0d/%0d %010h",
+                       event_now.op, event_now.cls, event_now.laddr, event_now.kind, event_now.way,
+                       event_now.evict, event_now.evict_dirty, event_now.evict_laddr));
       if (sb != null)
         sb.lookup(cycle, event_now.op, event_now.cls, event_now.laddr, event_now.kind, event_now.way,
                   event_now.evict, event_now.evict_laddr);
@@ -998,8 +1020,10 @@ package atc_tb_pkg;
       forever begin
         @(posedge vif.clk);
         cycle++;
+        // The state before the first edge in reset is undefined, so checks start at the second
         if (!vif.rst_n) begin
-          check_reset_outputs();
+          if (reset_edges != 0) check_reset_outputs();
+          reset_edges++;
           requester.step_reset();
           memory.step_reset();
           apb.drop_all();

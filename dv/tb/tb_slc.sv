@@ -187,6 +187,7 @@ module tb_slc #(
 
     env = new(bus, SET_W);
     if ($value$plusargs("WATCHDOG=%d", watchdog)) env.watchdog_limit = watchdog;
+    env.verbose = $test$plusargs("VERBOSE");
     tests = new(env);
     tests.run(name);
   end
