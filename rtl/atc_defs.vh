@@ -1,5 +1,8 @@
 // Shared constants of the slice, included inside every module body
 
+// Every module takes the whole set and uses a part of it
+/* verilator lint_off UNUSEDPARAM */
+
 // Address
 localparam ADDR_W = 48;
 localparam OFFSET_W = 6;
@@ -84,3 +87,4 @@ localparam [KIND_W-1:0] KIND_BYPASS = 3'd4;
 localparam [KIND_W-1:0] KIND_RETURN = 3'd5;
 localparam [KIND_W-1:0] KIND_INSTALL = 3'd6;
 localparam [KIND_W-1:0] KIND_OTHER = 3'd7;
+/* verilator lint_on UNUSEDPARAM */

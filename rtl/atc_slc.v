@@ -13,6 +13,10 @@ module atc_slc #(
     input wire [2:0] slice_id,
     output wire irq,
 
+    // AxSIZE, AxBURST, AxLOCK, AxCACHE, AxPROT and AxQOS are accepted and
+    // ignored, because every request is a whole line
+    /* verilator lint_off UNUSEDSIGNAL */
+
     // Upstream read address
     input  wire         s_axi_arvalid,
     output wire         s_axi_arready,
@@ -26,6 +30,7 @@ module atc_slc #(
     input  wire [  2:0] s_axi_arprot,
     input  wire [  3:0] s_axi_arqos,
     input  wire [  3:0] s_axi_aruser,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Upstream read data
     output wire         s_axi_rvalid,
     input  wire         s_axi_rready,
@@ -33,6 +38,7 @@ module atc_slc #(
     output wire [511:0] s_axi_rdata,
     output wire [  1:0] s_axi_rresp,
     output wire         s_axi_rlast,
+    /* verilator lint_off UNUSEDSIGNAL */
     // Upstream write address
     input  wire         s_axi_awvalid,
     output wire         s_axi_awready,
@@ -46,6 +52,7 @@ module atc_slc #(
     input  wire [  2:0] s_axi_awprot,
     input  wire [  3:0] s_axi_awqos,
     input  wire [  3:0] s_axi_awuser,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Upstream write data
     input  wire         s_axi_wvalid,
     output wire         s_axi_wready,

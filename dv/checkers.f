@@ -1,0 +1,8 @@
+dv/checkers/atc_data_chk.sv
+dv/checkers/atc_frontend_chk.sv
+dv/checkers/atc_memif_chk.sv
+dv/checkers/atc_mshr_chk.sv
+dv/checkers/atc_regs_chk.sv
+dv/checkers/atc_resp_chk.sv
+dv/checkers/atc_tagpipe_chk.sv
+dv/checkers/atc_wbb_chk.sv

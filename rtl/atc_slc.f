@@ -1,0 +1,20 @@
++incdir+rtl
+rtl/atc_ram_1r1w.v
+rtl/atc_ram_1rw.v
+rtl/atc_secded_enc.v
+rtl/atc_secded_dec.v
+rtl/atc_fe_order.v
+rtl/atc_fe_classq.v
+rtl/atc_fe_arb.v
+rtl/atc_frontend.v
+rtl/atc_repl.v
+rtl/atc_tagpipe.v
+rtl/atc_mshr_entry.v
+rtl/atc_mshr.v
+rtl/atc_dwq.v
+rtl/atc_data.v
+rtl/atc_wbb.v
+rtl/atc_memif.v
+rtl/atc_resp.v
+rtl/atc_regs.v
+rtl/atc_slc.v
