@@ -871,7 +871,7 @@ module tb_atc_tagpipe #(
   endtask
 
   task automatic require(string what, int count, int minimum);
-    $display("  %-34s %0d", what, count);
+    $display("  %s: %0d", what, count);
     if (count < minimum) begin
       $error("coverage: %s seen %0d times, need %0d", what, count, minimum);
       errors++;
