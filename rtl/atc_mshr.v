@@ -313,20 +313,19 @@ module atc_mshr #(
         {{(CNT_W - 1) {1'b0}}, fill_req_fire};
   end
 
+  // The queue is reset too, so the request index is known from reset on
   always @(posedge clk) begin
     if (!rst_n) begin
+      fill_queue_reg <= {(MSHRS * MSHR_W) {1'b0}};
       fill_head_reg  <= {MSHR_W{1'b0}};
       fill_tail_reg  <= {MSHR_W{1'b0}};
       fill_count_reg <= {CNT_W{1'b0}};
     end else begin
+      fill_queue_reg <= fill_queue_next;
       fill_head_reg  <= fill_head_next;
       fill_tail_reg  <= fill_tail_next;
       fill_count_reg <= fill_count_next;
     end
-  end
-
-  always @(posedge clk) begin
-    fill_queue_reg <= fill_queue_next;
   end
 
   // Install offers, lowest complete entry per class

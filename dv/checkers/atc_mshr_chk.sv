@@ -35,6 +35,7 @@ module atc_mshr_chk (
 
     input logic [  31:0] entry_valid,
     input logic [  31:0] entry_cam,
+    input logic [  31:0] entry_bypass,
     input logic [1247:0] entry_laddr,
     input logic [ 127:0] entry_cls,
     input logic [  31:0] entry_fill_requested,
@@ -103,6 +104,10 @@ module atc_mshr_chk (
   a_merge_in_cam :
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_merge |-> entry_cam[s3_mshr] && entry_laddr[s3_mshr*LADDR_W+:LADDR_W] == s3_laddr);
+
+  a_no_write_into_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_merge && s3_op == OP_WRITE |-> !entry_bypass[s3_mshr]);
 
   a_cam_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !cam_duplicate);
