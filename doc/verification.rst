@@ -58,7 +58,10 @@ scoreboard, and a difference between their images is an error.
 Checks made on every cycle, in every test:
 
 * While ``rst_n`` is low, ARREADY, AWREADY, WREADY, RVALID, BVALID, the
-  downstream ARVALID, AWVALID and WVALID, PREADY and ``irq`` are low.
+  downstream ARVALID, AWVALID and WVALID, PREADY and ``irq`` are low. At
+  power-up this is checked from the second rising edge in reset on, because
+  the state before the first edge is undefined. A reset in mid-traffic is
+  checked from its first cycle.
 * Upstream and downstream valid and ready signals are never unknown.
 * A stalled R or B keeps its payload, and RLAST marks exactly the last beat.
 * No W beat is accepted before its AW, and no B comes before the last W beat.
@@ -139,24 +142,26 @@ perf_throughput     512 lines are preloaded (at most 8 per set), then reads
 
 The variants in the list set these plusargs:
 
-===============  ===========================================================
-Plusarg          Meaning
-===============  ===========================================================
-``+OPS``         Requests in the random phase
-``+SETS``        Sets the random addresses are drawn from
-``+TAGS``        Tags the random addresses are drawn from
-``+CLASSES``     Classes used by ``random_multi``
-``+IDS``         Distinct IDs used by ``random_multi``
-``+OUTSTANDING`` Requests in flight at most
-``+MAXQ``        MSHR_QUOTA MAX of the classes used (RESERVE 1)
-``+WB_CAP``      WB_CAP value
-``+BSTALL``      Hold every downstream B now and then for 300 to 2,000 cycles
-``+ZERO_MASK``   Give the first class a zero way mask
-``+MASKS``       0 keeps every way mask at its reset value
-``+BP``          RREADY and BREADY duty cycle in percent (default 60)
-``+ERR_PCT``     Percentage of bursts and slice mismatches (default 2)
-``+SEED``        Random seed
-===============  ===========================================================
+=================  =========================================================
+Plusarg            Meaning
+=================  =========================================================
+``+OPS``           Requests in the random phase
+``+SETS``          Sets the random addresses are drawn from
+``+TAGS``          Tags the random addresses are drawn from
+``+CLASSES``       Classes used by ``random_multi``
+``+IDS``           Distinct IDs used by ``random_multi``
+``+OUTSTANDING``   Requests in flight at most
+``+MAXQ``          MSHR_QUOTA MAX of the classes used (RESERVE 1)
+``+WB_CAP``        WB_CAP value
+``+BSTALL``        Hold every downstream B now and then for 300 to 2,000 cycles
+``+ZERO_MASK``     Give the first class a zero way mask
+``+MASKS``         0 keeps every way mask at its reset value
+``+BP``            RREADY and BREADY duty cycle in percent (default 60)
+``+ERR_PCT``       Percentage of bursts and slice mismatches (default 2)
+``+SEED``          Random seed
+``+WATCHDOG``      Watchdog limit in cycles
+``+VERBOSE``       Log every request, response, lookup and memory transfer
+=================  =========================================================
 
 Coverage of the requirements
 ----------------------------
@@ -179,11 +184,12 @@ Reset with all MSHRs busy, reset in          reset_mid
 mid-traffic, access right after reset
 Errors and interrupts                        errors
 Registers                                    regs
-Design review row 1 (single-ID stream,       random_multi.single_id
-small quota, full write-back buffer)
+Design review row 1 (single-ID stream,       random_multi.single_id,
+small quota, full write-back buffer)         random_multi.tight_quota
 Design review rows 2 and 3 (back-to-back     random_multi.hot_lines
 partial writes to one line and one bank)
-Design review row 8 (refused quota writes)   regs
+Design review row 8 (refused quota writes,   regs, random_multi.tight_quota
+a held class released)
 ===========================================  =================================
 
 Not covered here

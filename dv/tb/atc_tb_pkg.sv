@@ -196,8 +196,8 @@ package atc_tb_pkg;
       foreach (aw_queue[i]) aw_queue[i].abandoned = 1;
       foreach (w_queue[i]) w_queue[i].abandoned = 1;
       for (int id = 0; id < 256; id++) begin
-        foreach (read_pending[id][i]) read_pending[id][i].abandoned = 1;
-        foreach (write_pending[id][i]) write_pending[id][i].abandoned = 1;
+        for (int i = 0; i < read_pending[id].size(); i++) read_pending[id][i].abandoned = 1;
+        for (int i = 0; i < write_pending[id].size(); i++) write_pending[id][i].abandoned = 1;
         read_pending[id].delete();
         write_pending[id].delete();
       end
