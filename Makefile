@@ -10,7 +10,7 @@ RTL_F := rtl/atc_slc.f
 CHK_F := dv/checkers.f
 TB_F := dv/tb.f
 TEST_LIST := dv/tests/list.txt
-KNOWN := dv/tests/known_issues.txt
+KNOWN := doc/known_issues.rst
 EVENT_LIST := dv/tests/list_event.txt
 
 # Set counts of the shipped builds: full size and the 128 KiB layout build

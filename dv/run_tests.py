@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -21,14 +22,15 @@ def read_list(path):
 
 
 def read_known(path):
+    """Test entries of the known-issues list: lines of the form
+    ``* ``name``: reason``; other entries are not tests."""
     known = {}
     if path and os.path.exists(path):
         with open(path) as handle:
             for raw in handle:
-                line = raw.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
+                match = re.match(r"^\* ``([\w.]+)``:?\s*(.*)$", raw.strip())
+                if match:
+                    known[match.group(1)] = match.group(2)
     return known
 
 

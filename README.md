@@ -1,0 +1,77 @@
+# atacamite-slc
+
+atacamite-slc is one slice of a memory-side system cache: 1 MiB in 1024 sets
+of 16 ways with 64-byte lines, 32 MSHRs, 16 way-partitioned requester
+classes and run-time replacement policies. Requests arrive on a 512-bit AXI4
+subordinate port, misses and write-backs leave on a 256-bit AXI4 manager
+port, and software configures the slice through APB4. The RTL is
+Verilog-2005 and targets about 360 MHz on ASAP7.
+
+```
+            s_axi (512b, class on AxUSER)                 s_apb
+                   |                                        |
+          +--------v---------+                       +------v------+
+          |   front end      |<---- init/maint ------|  registers  |--> irq
+          | trackers, queues |                       |  counters   |
+          |   arbiter        |                       +-------------+
+          +--------+---------+
+                   | one op a cycle
+          +--------v---------+      +-------------+
+          |  tag pipeline    |<---->|  MSHR file  |<-----+
+          |  S1 S2 S3, tags, |  S3  |  32 entries |      |
+          |  replacement     |--+   +------+------+      |
+          +------------------+  |          | fills       |
+                   S3 bus       |   +------v------+      |
+          +--------v---------+  |   |   memory    |------+--> m_axi (256b)
+          |  data array      |  +-->|   manager   |
+          | 4 banks, SECDED  |----->| write-back  |
+          +--------+---------+      |   buffer    |
+                   |                +-------------+
+          +--------v---------+
+          |   responses      |--> R, B in per-ID order
+          +------------------+
+```
+
+## Features
+
+| Feature | State |
+|---|---|
+| AXI4 subordinate, per-ID order, burst and slice-mismatch errors | built |
+| Tag pipeline with same-set forwarding, LRU replacement, way masks | built |
+| MSHR file with merges, write merging into fills, installs | built |
+| Data array with SECDED, error injection, write-back buffer | built |
+| Memory manager, out-of-order fills | built |
+| APB register file, counters, error log, init sweep | built |
+| SRRIP, BRRIP, DRRIP, PDP and policy learning | in progress |
+| Replay queue, poison table, maintenance, mode change | not built |
+
+The known issues are listed in `doc/known_issues.rst`.
+
+## Using it
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the full-size and 128 KiB builds |
+| `make test` | every top-level test in Verilator and a subset in the event simulator |
+| `make elab` | elaboration checks for latches, loops and undriven or multiply driven nets |
+| `make model` | the two Murphi models of the ordering rules (outside CI) |
+| `make synth` | synthesis of the full-size slice at the ASAP7 slow corner |
+
+CI runs `bash .ci/run`, which calls `make lint`, `make test` and `make elab`.
+The tools that run each step, and their versions, are listed in
+`tools/README.rst`.
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| `doc/interface.rst` | the specification: ports, registers, behaviour and ordering |
+| `doc/microarchitecture.rst` | units, pipeline and the signals between units |
+| `doc/design_review.rst` | review findings, fixes and the tests that cover them |
+| `doc/verification.rst` | the test plan |
+| `doc/models.rst` | the Murphi models |
+| `doc/known_issues.rst` | failing tests, missing features and weaknesses |
+
+## Measured results
+
+Figures are filled in from the make target that measured them.
