@@ -58,25 +58,25 @@ package atc_tb_pkg;
 
   // One upstream request and what came back for it
   class atc_req;
-    bit         is_write;
-    bit [  7:0] id;
-    bit [ 47:0] addr;
-    bit [  3:0] cls;
-    bit [  7:0] len;
-    bit [  2:0] size;
-    bit [  1:0] burst;
-    bit [511:0] wdata   [$];
-    bit [ 63:0] wstrb   [$];
+    bit             is_write;
+    bit     [  7:0] id;
+    bit     [ 47:0] addr;
+    bit     [  3:0] cls;
+    bit     [  7:0] len;
+    bit     [  2:0] size;
+    bit     [  1:0] burst;
+    bit     [511:0] wdata        [$];
+    bit     [ 63:0] wstrb        [$];
 
-    bit         aw_done;
-    int         w_sent;
-    bit         accepted;
-    longint     accept_cycle;
-    bit         done;
-    bit         abandoned;
-    longint     done_cycle;
-    bit [511:0] rdata   [$];
-    bit [  1:0] resp    [$];
+    bit             aw_done;
+    int             w_sent;
+    bit             accepted;
+    longint         accept_cycle;
+    bit             done;
+    bit             abandoned;
+    longint         done_cycle;
+    bit     [511:0] rdata        [$];
+    bit     [  1:0] resp         [$];
 
     function new(bit is_write, bit [7:0] id, bit [47:0] addr, bit [3:0] cls, bit [7:0] len = 0);
       this.is_write = is_write;
@@ -106,15 +106,15 @@ package atc_tb_pkg;
   endclass
 
   class atc_apb_op;
-    bit        write;
-    bit [11:0] addr;
-    bit [31:0] wdata;
-    bit [ 3:0] strb;
-    bit [31:0] rdata;
-    bit        slverr;
-    bit        done;
-    bit        abandoned;
-    longint    done_cycle;
+    bit            write;
+    bit     [11:0] addr;
+    bit     [31:0] wdata;
+    bit     [ 3:0] strb;
+    bit     [31:0] rdata;
+    bit            slverr;
+    bit            done;
+    bit            abandoned;
+    longint        done_cycle;
 
     function new(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb);
       this.write = write;
@@ -131,36 +131,36 @@ package atc_tb_pkg;
 
   // Upstream AXI requester
   class atc_requester;
-    virtual atc_slc_if vif;
-    atc_env            env;
+    virtual atc_slc_if         vif;
+    atc_env                    env;
 
-    int                ar_rate;
-    int                aw_rate;
-    int                w_rate;
-    int                rready_rate;
-    int                bready_rate;
-    bit                w_before_aw;
+    int                        ar_rate;
+    int                        aw_rate;
+    int                        w_rate;
+    int                        rready_rate;
+    int                        bready_rate;
+    bit                        w_before_aw;
 
-    atc_req            ar_queue             [$];
-    atc_req            aw_queue             [$];
-    atc_req            w_queue              [$];
-    atc_req            ar_current;
-    atc_req            aw_current;
-    atc_req            read_pending         [256] [$];
-    atc_req            write_pending        [256] [$];
-    int                outstanding;
+    atc_req                    ar_queue       [  $];
+    atc_req                    aw_queue       [  $];
+    atc_req                    w_queue        [  $];
+    atc_req                    ar_current;
+    atc_req                    aw_current;
+    atc_req                    read_pending   [256] [$];
+    atc_req                    write_pending  [256] [$];
+    int                        outstanding;
 
-    bit                r_stalled;
-    bit         [ 7:0] r_stalled_id;
-    bit         [511:0] r_stalled_data;
-    bit         [ 1:0] r_stalled_resp;
-    bit                r_stalled_last;
-    bit                b_stalled;
-    bit         [ 7:0] b_stalled_id;
-    bit         [ 1:0] b_stalled_resp;
+    bit                        r_stalled;
+    bit                [  7:0] r_stalled_id;
+    bit                [511:0] r_stalled_data;
+    bit                [  1:0] r_stalled_resp;
+    bit                        r_stalled_last;
+    bit                        b_stalled;
+    bit                [  7:0] b_stalled_id;
+    bit                [  1:0] b_stalled_resp;
 
-    longint            r_beats;
-    longint            b_count;
+    longint                    r_beats;
+    longint                    b_count;
 
     function new(virtual atc_slc_if vif, atc_env env);
       this.vif = vif;
@@ -206,22 +206,22 @@ package atc_tb_pkg;
       ar_queue.delete();
       aw_queue.delete();
       w_queue.delete();
-      ar_current = null;
-      aw_current = null;
+      ar_current  = null;
+      aw_current  = null;
       outstanding = 0;
-      r_stalled = 0;
-      b_stalled = 0;
+      r_stalled   = 0;
+      b_stalled   = 0;
       vif.s_axi_arvalid <= 0;
       vif.s_axi_awvalid <= 0;
-      vif.s_axi_wvalid <= 0;
+      vif.s_axi_wvalid  <= 0;
     endfunction
 
     function void step_reset();
       vif.s_axi_arvalid <= 0;
       vif.s_axi_awvalid <= 0;
-      vif.s_axi_wvalid <= 0;
-      vif.s_axi_rready <= 1'($urandom_range(1));
-      vif.s_axi_bready <= 1'($urandom_range(1));
+      vif.s_axi_wvalid  <= 0;
+      vif.s_axi_rready  <= 1'($urandom_range(1));
+      vif.s_axi_bready  <= 1'($urandom_range(1));
     endfunction
 
     function bit chance(int percent);
@@ -279,8 +279,8 @@ package atc_tb_pkg;
       if (vif.s_axi_wvalid && vif.s_axi_wready && w_queue.size() != 0) begin
         req = w_queue[0];
         if (!req.aw_done)
-          env.error($sformatf("W beat %0d accepted before the AW of %s", req.w_sent,
-                              req.describe()));
+          env.error($sformatf("W beat %0d accepted before the AW of %s", req.w_sent, req.describe()
+                    ));
         env.on_w_beat(req, req.wdata[req.w_sent], req.wstrb[req.w_sent], req.w_sent == req.len);
         req.w_sent++;
         if (req.w_sent > req.len) void'(w_queue.pop_front());
@@ -309,12 +309,14 @@ package atc_tb_pkg;
       if (vif.s_axi_wvalid && !vif.s_axi_wready) begin
         // hold the beat
       end else if (w_queue.size() != 0 && (w_queue[0].aw_done || w_queue[0] == aw_current ||
-                                           w_before_aw) && chance(w_rate)) begin
+                                           w_before_aw) && chance(
+              w_rate
+          )) begin
         req = w_queue[0];
         vif.s_axi_wvalid <= 1;
-        vif.s_axi_wdata <= req.wdata[req.w_sent];
-        vif.s_axi_wstrb <= req.wstrb[req.w_sent];
-        vif.s_axi_wlast <= req.w_sent == req.len;
+        vif.s_axi_wdata  <= req.wdata[req.w_sent];
+        vif.s_axi_wstrb  <= req.wstrb[req.w_sent];
+        vif.s_axi_wlast  <= req.w_sent == req.len;
       end else begin
         vif.s_axi_wvalid <= 0;
       end
@@ -338,8 +340,9 @@ package atc_tb_pkg;
       req.resp.push_back(vif.s_axi_rresp);
       last_expected = req.rdata.size() == int'(req.len) + 1;
       if (vif.s_axi_rlast !== last_expected)
-        env.error($sformatf("RLAST %0d on beat %0d of %s", vif.s_axi_rlast, req.rdata.size() - 1,
-                            req.describe()));
+        env.error(
+            $sformatf(
+            "RLAST %0d on beat %0d of %s", vif.s_axi_rlast, req.rdata.size() - 1, req.describe()));
       env.sb_r_beat(vif.s_axi_rid, vif.s_axi_rdata, vif.s_axi_rresp, vif.s_axi_rlast);
       if (last_expected || vif.s_axi_rlast) begin
         void'(read_pending[vif.s_axi_rid].pop_front());
@@ -464,11 +467,11 @@ package atc_tb_pkg;
     endfunction
 
     function void step_reset();
-      vif.m_axi_rvalid <= 0;
-      vif.m_axi_bvalid <= 0;
+      vif.m_axi_rvalid  <= 0;
+      vif.m_axi_bvalid  <= 0;
       vif.m_axi_arready <= 1'($urandom_range(1));
       vif.m_axi_awready <= 1'($urandom_range(1));
-      vif.m_axi_wready <= 1'($urandom_range(1));
+      vif.m_axi_wready  <= 1'($urandom_range(1));
     endfunction
 
     function bit chance(int percent);
@@ -520,12 +523,18 @@ package atc_tb_pkg;
 
       vif.m_axi_arready <= chance(arready_rate);
       vif.m_axi_awready <= chance(awready_rate);
-      vif.m_axi_wready <= chance(wready_rate);
+      vif.m_axi_wready  <= chance(wready_rate);
     endfunction
 
     function void check_known();
       if ($isunknown(
-              {vif.m_axi_arvalid, vif.m_axi_awvalid, vif.m_axi_wvalid, vif.m_axi_rready, vif.m_axi_bready}
+              {
+                vif.m_axi_arvalid,
+                vif.m_axi_awvalid,
+                vif.m_axi_wvalid,
+                vif.m_axi_rready,
+                vif.m_axi_bready
+              }
           ))
         env.error("downstream valid or ready unknown");
     endfunction
@@ -536,14 +545,20 @@ package atc_tb_pkg;
       fetches++;
       if (vif.m_axi_arlen != 1 || vif.m_axi_arsize != 5 || vif.m_axi_arburst != 1 ||
           vif.m_axi_arcache != 4'b0011)
-        env.error($sformatf("fetch %012h with ARLEN %0d ARSIZE %0d ARBURST %0d ARCACHE %0h", addr,
-                            vif.m_axi_arlen, vif.m_axi_arsize, vif.m_axi_arburst, vif.m_axi_arcache));
+        env.error($sformatf(
+                  "fetch %012h with ARLEN %0d ARSIZE %0d ARBURST %0d ARCACHE %0h",
+                  addr,
+                  vif.m_axi_arlen,
+                  vif.m_axi_arsize,
+                  vif.m_axi_arburst,
+                  vif.m_axi_arcache
+                  ));
       if (addr[5:0] != 0 || addr[8:6] != vif.slice_id)
         env.error($sformatf("fetch address %012h is not a line of slice %0d", addr, vif.slice_id));
       if (fetch_busy[id]) env.error($sformatf("fetch ARID %0d reused while outstanding", id));
       for (int i = 0; i < 16; i++)
-        if (wb_busy[i] && wb_addr[i] == addr)
-          env.error($sformatf("fetch of %012h while its write-back (AWID %0d) has no B", addr, i));
+      if (wb_busy[i] && wb_addr[i] == addr)
+        env.error($sformatf("fetch of %012h while its write-back (AWID %0d) has no B", addr, i));
       fetch_busy[id] = 1;
       fetch_addr[id] = addr;
       fetch_due[id] = due(0);
@@ -556,8 +571,15 @@ package atc_tb_pkg;
         fetch_errors[addr]--;
       end
       if (env.verbose)
-        env.note($sformatf("fetch %012h ARID %0d resp %0d %0h", addr, id, fetch_resp[id],
-                           {fetch_data[id][1], fetch_data[id][0]}));
+        env.note($sformatf(
+                 "fetch %012h ARID %0d resp %0d %0h",
+                 addr,
+                 id,
+                 fetch_resp[id],
+                 {
+                   fetch_data[id][1], fetch_data[id][0]
+                 }
+                 ));
       if (fetch_count.exists(addr)) fetch_count[addr]++;
       else fetch_count[addr] = 1;
       fetch_outstanding++;
@@ -567,7 +589,7 @@ package atc_tb_pkg;
     function void pick_fetch();
       int ready[$];
       for (int i = 0; i < 32; i++)
-        if (fetch_busy[i] && fetch_due[i] <= env.cycle && fetch_beat[i] < 2) ready.push_back(i);
+      if (fetch_busy[i] && fetch_due[i] <= env.cycle && fetch_beat[i] < 2) ready.push_back(i);
       if (ready.size() == 0) begin
         vif.m_axi_rvalid <= 0;
         return;
@@ -586,19 +608,23 @@ package atc_tb_pkg;
       write_backs++;
       if (vif.m_axi_awlen != 1 || vif.m_axi_awsize != 5 || vif.m_axi_awburst != 1 ||
           vif.m_axi_awcache != 4'b0011)
-        env.error($sformatf("write-back %012h with AWLEN %0d AWSIZE %0d AWBURST %0d AWCACHE %0h",
-                            addr, vif.m_axi_awlen, vif.m_axi_awsize, vif.m_axi_awburst,
-                            vif.m_axi_awcache));
+        env.error($sformatf(
+                  "write-back %012h with AWLEN %0d AWSIZE %0d AWBURST %0d AWCACHE %0h",
+                  addr,
+                  vif.m_axi_awlen,
+                  vif.m_axi_awsize,
+                  vif.m_axi_awburst,
+                  vif.m_axi_awcache
+                  ));
       if (addr[5:0] != 0 || addr[8:6] != vif.slice_id)
-        env.error($sformatf("write-back address %012h is not a line of slice %0d", addr,
-                            vif.slice_id));
+        env.error($sformatf(
+                  "write-back address %012h is not a line of slice %0d", addr, vif.slice_id));
       if (id >= 16) env.error($sformatf("write-back AWID %0d out of range", id));
       id = id % 16;
       if (wb_busy[id]) env.error($sformatf("write-back AWID %0d reused while outstanding", id));
       for (int i = 0; i < 16; i++)
-        if (wb_busy[i] && wb_addr[i] == addr)
-          env.error($sformatf("write-back of %012h while an older one (AWID %0d) has no B", addr, i)
-          );
+      if (wb_busy[i] && wb_addr[i] == addr)
+        env.error($sformatf("write-back of %012h while an older one (AWID %0d) has no B", addr, i));
       wb_busy[id] = 1;
       wb_addr[id] = addr;
       wb_beats[id] = 0;
@@ -613,8 +639,8 @@ package atc_tb_pkg;
         int id = aw_order[0];
         bit last = early_last.pop_front();
         if (last != (wb_beats[id] == 1))
-          env.error($sformatf("downstream WLAST %0d on beat %0d of %012h", last, wb_beats[id],
-                              wb_addr[id]));
+          env.error($sformatf(
+                    "downstream WLAST %0d on beat %0d of %012h", last, wb_beats[id], wb_addr[id]));
         env.mem_write(wb_addr[id], wb_beats[id], early_data.pop_front(), early_strb.pop_front());
         wb_beats[id]++;
         if (wb_beats[id] == 2) begin
@@ -632,7 +658,7 @@ package atc_tb_pkg;
         return;
       end
       for (int i = 0; i < 16; i++)
-        if (wb_busy[i] && wb_data_done[i] && wb_due[i] <= env.cycle) ready.push_back(i);
+      if (wb_busy[i] && wb_data_done[i] && wb_due[i] <= env.cycle) ready.push_back(i);
       if (ready.size() == 0) begin
         vif.m_axi_bvalid <= 0;
         return;
@@ -663,8 +689,8 @@ package atc_tb_pkg;
     function new(virtual atc_slc_if vif, atc_env env);
       this.vif = vif;
       this.env = env;
-      current = null;
-      access = 0;
+      current  = null;
+      access   = 0;
     endfunction
 
     function void drop_all();
@@ -672,7 +698,7 @@ package atc_tb_pkg;
       if (current != null) current.abandoned = 1;
       queue.delete();
       current = null;
-      access = 0;
+      access  = 0;
       vif.s_apb_psel <= 0;
       vif.s_apb_penable <= 0;
     endfunction
@@ -685,8 +711,11 @@ package atc_tb_pkg;
       end
       if (current != null) begin
         if (!vif.s_apb_pready) begin
-          env.error($sformatf("PREADY low in the access phase of %s %03h",
-                              current.write ? "write" : "read", current.addr));
+          env.error($sformatf(
+                    "PREADY low in the access phase of %s %03h",
+                    current.write ? "write" : "read",
+                    current.addr
+                    ));
           return;
         end
         current.rdata = vif.s_apb_prdata;
@@ -714,15 +743,15 @@ package atc_tb_pkg;
   endclass
 
   typedef struct {
-    longint     cycle;
-    int         op;
-    int         cls;
-    bit [38:0]  laddr;
-    int         kind;
-    int         way;
-    bit         evict;
-    bit         evict_dirty;
-    bit [38:0]  evict_laddr;
+    longint    cycle;
+    int        op;
+    int        cls;
+    bit [38:0] laddr;
+    int        kind;
+    int        way;
+    bit        evict;
+    bit        evict_dirty;
+    bit [38:0] evict_laddr;
   } trace_event_t;
 
   // Clock loop, checks at the pins, trace and model hookup
@@ -860,14 +889,15 @@ package atc_tb_pkg;
     function bit [255:0] mem_beat(bit [47:0] line_addr, int beat);
       bit [255:0] data = model.mem_beat(line_addr, beat);
       if (sb != null && sb.mem_beat(line_addr, beat) !== data)
-        error($sformatf("model and scoreboard memory images differ at %012h beat %0d", line_addr,
-                        beat));
+        error($sformatf(
+              "model and scoreboard memory images differ at %012h beat %0d", line_addr, beat));
       return data;
     endfunction
 
     function void mem_write(bit [47:0] line_addr, int beat, bit [255:0] data, bit [31:0] strb);
       if (verbose)
-        note($sformatf("memory write %012h beat %0d strobes %08h %0h", line_addr, beat, strb, data));
+        note($sformatf("memory write %012h beat %0d strobes %08h %0h", line_addr, beat, strb, data
+             ));
       model.mem_write(line_addr, beat, data, strb);
       if (sb != null) sb.mem_write(line_addr, beat, data, strb);
     endfunction
@@ -932,12 +962,20 @@ package atc_tb_pkg;
       lookups++;
       if (keep_trace) trace_log.push_back(event_now);
       if (verbose)
-        note($sformatf("lookup op %0d class %0d line %010h kind %0d way %0d evict %0d/%0d %010h",
-                       event_now.op, event_now.cls, event_now.laddr, event_now.kind, event_now.way,
-                       event_now.evict, event_now.evict_dirty, event_now.evict_laddr));
+        note($sformatf(
+             "lookup op %0d class %0d line %010h kind %0d way %0d evict %0d/%0d %010h",
+             event_now.op,
+             event_now.cls,
+             event_now.laddr,
+             event_now.kind,
+             event_now.way,
+             event_now.evict,
+             event_now.evict_dirty,
+             event_now.evict_laddr
+             ));
       if (sb != null)
-        sb.lookup(cycle, event_now.op, event_now.cls, event_now.laddr, event_now.kind, event_now.way,
-                  event_now.evict, event_now.evict_laddr);
+        sb.lookup(cycle, event_now.op, event_now.cls, event_now.laddr, event_now.kind,
+                  event_now.way, event_now.evict, event_now.evict_laddr);
       if (event_now.kind == LOOKUP_WAIT) trace_waits++;
       if (event_now.kind == LOOKUP_INSTALL) trace_installs++;
       if ((event_now.op == TRACE_READ || event_now.op == TRACE_WRITE) &&
@@ -955,14 +993,19 @@ package atc_tb_pkg;
       ref_lookup_t predicted;
       string what;
       if (exact_queue.size() == 0) begin
-        error($sformatf("lookup of %010h class %0d with no request waiting for one", seen.laddr,
-                        seen.cls));
+        error($sformatf(
+              "lookup of %010h class %0d with no request waiting for one", seen.laddr, seen.cls));
         return;
       end
       req = exact_queue.pop_front();
       if (seen.op != int'(req.is_write) || seen.laddr != req.addr[47:9] || seen.cls != req.cls) begin
-        error($sformatf("lookup op %0d line %010h class %0d, expected %s", seen.op, seen.laddr,
-                        seen.cls, req.describe()));
+        error($sformatf(
+              "lookup op %0d line %010h class %0d, expected %s",
+              seen.op,
+              seen.laddr,
+              seen.cls,
+              req.describe()
+              ));
         exact_mismatches++;
         return;
       end
@@ -985,9 +1028,19 @@ package atc_tb_pkg;
         exact_mismatches++;
         error($sformatf(
               "%s mismatch on %s: seen kind %0d way %0d evict %0d dirty %0d line %010h, predicted kind %0d way %0d evict %0d dirty %0d line %010h",
-              what, req.describe(), seen.kind, seen.way, seen.evict, seen.evict_dirty,
-              seen.evict_laddr, predicted.kind, predicted.way, predicted.evict,
-              predicted.evict_dirty, predicted.evict_laddr));
+              what,
+              req.describe(),
+              seen.kind,
+              seen.way,
+              seen.evict,
+              seen.evict_dirty,
+              seen.evict_laddr,
+              predicted.kind,
+              predicted.way,
+              predicted.evict,
+              predicted.evict_dirty,
+              predicted.evict_laddr
+              ));
       end
     endfunction
 
@@ -999,14 +1052,31 @@ package atc_tb_pkg;
           vif.irq !== 0)
         error($sformatf(
               "in reset: ARREADY %b AWREADY %b WREADY %b RVALID %b BVALID %b m ARVALID %b AWVALID %b WVALID %b PREADY %b irq %b",
-              vif.s_axi_arready, vif.s_axi_awready, vif.s_axi_wready, vif.s_axi_rvalid,
-              vif.s_axi_bvalid, vif.m_axi_arvalid, vif.m_axi_awvalid, vif.m_axi_wvalid,
-              vif.s_apb_pready, vif.irq));
+              vif.s_axi_arready,
+              vif.s_axi_awready,
+              vif.s_axi_wready,
+              vif.s_axi_rvalid,
+              vif.s_axi_bvalid,
+              vif.m_axi_arvalid,
+              vif.m_axi_awvalid,
+              vif.m_axi_wvalid,
+              vif.s_apb_pready,
+              vif.irq
+              ));
     endfunction
 
     function void check_known();
-      if ($isunknown({vif.s_axi_arready, vif.s_axi_awready, vif.s_axi_wready, vif.s_axi_rvalid,
-                      vif.s_axi_bvalid, vif.s_apb_pready, vif.irq}))
+      if ($isunknown(
+              {
+                vif.s_axi_arready,
+                vif.s_axi_awready,
+                vif.s_axi_wready,
+                vif.s_axi_rvalid,
+                vif.s_axi_bvalid,
+                vif.s_apb_pready,
+                vif.irq
+              }
+          ))
         error("upstream ready, valid, PREADY or irq unknown");
     endfunction
 
@@ -1039,8 +1109,11 @@ package atc_tb_pkg;
           apb.step();
         end
         if (cycle - last_progress > watchdog_limit) begin
-          error($sformatf("watchdog: nothing completed for %0d cycles (%0d requests outstanding)",
-                          watchdog_limit, requester.outstanding));
+          error($sformatf(
+                "watchdog: nothing completed for %0d cycles (%0d requests outstanding)",
+                watchdog_limit,
+                requester.outstanding
+                ));
           finish();
         end
         if (cycle > max_cycles) begin
@@ -1073,7 +1146,7 @@ package atc_tb_pkg;
       atc_apb_op op = new(write, addr, wdata, strb);
       apb.queue.push_back(op);
       while (!op.done && !op.abandoned) @(negedge vif.clk);
-      rdata = op.rdata;
+      rdata  = op.rdata;
       slverr = op.slverr;
     endtask
 

@@ -67,7 +67,9 @@ package atc_tb_tests_pkg;
 
     function bit [63:0] partial_strobe();
       bit [63:0] strobe;
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: strobe = 64'h1 << $urandom_range(63);
         1: strobe = {$urandom, $urandom};
         2: strobe = 64'hFF << (8 * $urandom_range(7));
@@ -138,14 +140,21 @@ package atc_tb_tests_pkg;
       if (req.last_resp() != AXI_OKAY)
         env.error($sformatf("%s answered %0d", req.describe(), req.last_resp()));
       else if (!is_write && req.rdata[0] != env.model.line(addr))
-        env.error($sformatf("%s returned %0h, expected %0h", req.describe(), req.rdata[0],
-                            env.model.line(addr)));
+        env.error(
+            $sformatf(
+            "%s returned %0h, expected %0h", req.describe(), req.rdata[0], env.model.line(addr)));
     endtask
 
     task exact_random_op(int cls);
       atc_req req;
-      bit [47:0] addr = any_offset(line_addr(traffic_sets[$urandom_range(traffic_sets.size() - 1)],
-                                             traffic_tags[$urandom_range(traffic_tags.size() - 1)]));
+      bit [47:0] addr = any_offset(
+          line_addr(
+              traffic_sets[$urandom_range(
+                  traffic_sets.size()-1
+              )],
+              traffic_tags[$urandom_range(
+                  traffic_tags.size()-1)])
+      );
       int pick = $urandom_range(99);
       if (pick < 50) exact_op(0, addr, cls, 0, 0, req);
       else if (pick < 80) exact_op(1, addr, cls, random_line(), partial_strobe(), req);
@@ -159,20 +168,32 @@ package atc_tb_tests_pkg;
       string names[4] = '{"HIT", "MISS", "BYPASS", "EVICT"};
       for (int c = 0; c < 16; c++) begin
         if (from_model) begin
-          expected = '{env.expected_hit[c], env.expected_miss[c], env.expected_bypass[c],
-                       env.expected_evict[c]};
+          expected = '{
+              env.expected_hit[c],
+              env.expected_miss[c],
+              env.expected_bypass[c],
+              env.expected_evict[c]
+          };
         end else begin
-          expected = '{env.trace_hit[c], env.cached_requests[c] - env.trace_hit[c],
-                       env.trace_bypass[c], env.trace_evict[c]};
+          expected = '{
+              env.trace_hit[c],
+              env.cached_requests[c] - env.trace_hit[c],
+              env.trace_bypass[c],
+              env.trace_evict[c]
+          };
           if (env.trace_done[c] != env.cached_requests[c])
-            env.error($sformatf("class %0d: %0d requests reached the cache, %0d lookups completed",
-                                c, env.cached_requests[c], env.trace_done[c]));
+            env.error($sformatf(
+                      "class %0d: %0d requests reached the cache, %0d lookups completed",
+                      c,
+                      env.cached_requests[c],
+                      env.trace_done[c]
+                      ));
         end
         for (int k = 0; k < 4; k++) begin
           env.reg_read(REG_COUNTERS + 12'(16 * c + 4 * k), value);
           if (value != 32'(expected[k]))
-            env.error($sformatf("%s[%0d] reads %0d, expected %0d", names[k], c, value,
-                                expected[k]));
+            env.error($sformatf("%s[%0d] reads %0d, expected %0d", names[k], c, value, expected[k]
+                      ));
         end
       end
     endtask
@@ -206,7 +227,9 @@ package atc_tb_tests_pkg;
     task random_masks(bit allow_zero);
       foreach (traffic_classes[i]) begin
         bit [15:0] mask;
-        case ($urandom_range(3))
+        case ($urandom_range(
+            3
+        ))
           0: mask = 16'hFFFF;
           1: mask = 16'h1 << $urandom_range(15);
           default: mask = 16'($urandom);
@@ -219,10 +242,10 @@ package atc_tb_tests_pkg;
 
     function atc_req random_request();
       atc_req req;
-      int set = traffic_sets[$urandom_range(traffic_sets.size() - 1)];
-      bit [38:0] tag = traffic_tags[$urandom_range(traffic_tags.size() - 1)];
-      int cls = traffic_classes[$urandom_range(traffic_classes.size() - 1)];
-      bit [7:0] id = traffic_ids[$urandom_range(traffic_ids.size() - 1)];
+      int set = traffic_sets[$urandom_range(traffic_sets.size()-1)];
+      bit [38:0] tag = traffic_tags[$urandom_range(traffic_tags.size()-1)];
+      int cls = traffic_classes[$urandom_range(traffic_classes.size()-1)];
+      bit [7:0] id = traffic_ids[$urandom_range(traffic_ids.size()-1)];
       bit [47:0] line = line_addr(set, tag);
       bit is_write = $urandom_range(99) < write_percent;
       int len = 0;
@@ -258,8 +281,9 @@ package atc_tb_tests_pkg;
     task read_back();
       atc_req reads[$];
       foreach (touched[line]) begin
-        atc_req req = make_read(random_id(), any_offset(line),
-                                traffic_classes[$urandom_range(traffic_classes.size() - 1)]);
+        atc_req req = make_read(
+            random_id(), any_offset(line), traffic_classes[$urandom_range(traffic_classes.size()-1)]
+        );
         env.wait_outstanding_below(16);
         env.send(req);
         reads.push_back(req);
@@ -267,8 +291,12 @@ package atc_tb_tests_pkg;
       env.drain();
       foreach (reads[i])
         if (!reads[i].done || reads[i].last_resp() != AXI_OKAY)
-          env.error($sformatf("read-back %s: done %0d resp %0d", reads[i].describe(),
-                              reads[i].done, reads[i].last_resp()));
+          env.error($sformatf(
+                    "read-back %s: done %0d resp %0d",
+                    reads[i].describe(),
+                    reads[i].done,
+                    reads[i].last_resp()
+                    ));
       env.note($sformatf("read back %0d lines", reads.size()));
     endtask
 
@@ -279,16 +307,20 @@ package atc_tb_tests_pkg;
         if (status[STATUS_IDLE]) return;
         env.wait_cycles(8);
       end
-      env.error($sformatf("STATUS.IDLE still clear after draining (STATUS %08h, memory %0d/%0d open)",
-                          status, env.memory.fetch_outstanding, env.memory.wb_outstanding));
+      env.error($sformatf(
+                "STATUS.IDLE still clear after draining (STATUS %08h, memory %0d/%0d open)",
+                status,
+                env.memory.fetch_outstanding,
+                env.memory.wb_outstanding
+                ));
     endtask
 
     task expect_reg(bit [11:0] addr, bit [31:0] expected, string what);
       bit [31:0] value;
       env.reg_read(addr, value);
       if (value != expected)
-        env.error($sformatf("%s: register %03h reads %08h, expected %08h", what, addr, value,
-                            expected));
+        env.error($sformatf(
+                  "%s: register %03h reads %08h, expected %08h", what, addr, value, expected));
     endtask
 
     task expect_refused(bit [11:0] addr, bit [31:0] data, string what, bit [3:0] strb = 4'hF);
@@ -301,8 +333,8 @@ package atc_tb_tests_pkg;
       if (!slverr) env.error($sformatf("%s: write of %08h to %03h not refused", what, data, addr));
       env.apb_read(addr, after, slverr);
       if (after != previous)
-        env.error($sformatf("%s: refused write changed %03h from %08h to %08h", what, addr, previous,
-                            after));
+        env.error($sformatf(
+                  "%s: refused write changed %03h from %08h to %08h", what, addr, previous, after));
     endtask
 
     task expect_accepted(bit [11:0] addr, bit [31:0] data, string what);
@@ -367,8 +399,11 @@ package atc_tb_tests_pkg;
       exact_op(0, a, cls, 0, 0, req);
 
       if (env.requester.r_beats != 7 || env.requester.b_count != 5)
-        env.error($sformatf("%0d R beats and %0d B seen, expected 7 and 5",
-                            env.requester.r_beats, env.requester.b_count));
+        env.error($sformatf(
+                  "%0d R beats and %0d B seen, expected 7 and 5",
+                  env.requester.r_beats,
+                  env.requester.b_count
+                  ));
       check_counters(1);
     endtask
 
@@ -387,12 +422,16 @@ package atc_tb_tests_pkg;
       for (int i = 0; i < ops; i++) begin
         int cls;
         if (i % 500 == 499) random_masks($urandom_range(3) == 0);
-        cls = traffic_classes[$urandom_range(traffic_classes.size() - 1)];
+        cls = traffic_classes[$urandom_range(traffic_classes.size()-1)];
         exact_random_op(cls);
       end
 
-      env.note($sformatf("%0d lookups predicted, %0d fetches, %0d write-backs", ops,
-                         env.memory.fetches, env.memory.write_backs));
+      env.note($sformatf(
+               "%0d lookups predicted, %0d fetches, %0d write-backs",
+               ops,
+               env.memory.fetches,
+               env.memory.write_backs
+               ));
       if (env.memory.write_backs == 0) env.error("no dirty eviction happened");
       check_counters(1);
     endtask
@@ -416,8 +455,8 @@ package atc_tb_tests_pkg;
       env.memory.wready_rate = 80;
       if (arg("MAXQ", 0) != 0)
         foreach (traffic_classes[i])
-          env.reg_write(REG_MSHR_QUOTA + 12'(4 * traffic_classes[i]), {18'h0, 6'(arg("MAXQ", 0)),
-                                                                       8'h01});
+          env.reg_write(REG_MSHR_QUOTA + 12'(4 * traffic_classes[i]), {
+                        18'h0, 6'(arg("MAXQ", 0)), 8'h01});
       if (arg("WB_CAP", 0) != 0) env.reg_write(REG_WB_CAP, arg("WB_CAP", 0));
 
       fork
@@ -434,9 +473,13 @@ package atc_tb_tests_pkg;
       end
       env.drain();
       if (traffic_sent != ops) env.error($sformatf("sent %0d of %0d requests", traffic_sent, ops));
-      env.note($sformatf("%0d requests done, %0d fetches (at most %0d open), %0d write-backs",
-                         traffic_sent, env.memory.fetches, env.memory.fetch_outstanding_max,
-                         env.memory.write_backs));
+      env.note($sformatf(
+               "%0d requests done, %0d fetches (at most %0d open), %0d write-backs",
+               traffic_sent,
+               env.memory.fetches,
+               env.memory.fetch_outstanding_max,
+               env.memory.write_backs
+               ));
       wait_idle(500);
       read_back();
       check_counters(0);
@@ -469,8 +512,8 @@ package atc_tb_tests_pkg;
         if (req.rdata.size() != read_lengths[i] + 1)
           env.error($sformatf("%s got %0d beats", req.describe(), req.rdata.size()));
         foreach (req.resp[k])
-          if (req.resp[k] != AXI_SLVERR)
-            env.error($sformatf("%s beat %0d answered %0d", req.describe(), k, req.resp[k]));
+        if (req.resp[k] != AXI_SLVERR)
+          env.error($sformatf("%s beat %0d answered %0d", req.describe(), k, req.resp[k]));
       end
       foreach (write_lengths[i]) begin
         req = make_write(random_id(), line_addr(set, random_tag()), cls, random_line(), '1,
@@ -484,15 +527,16 @@ package atc_tb_tests_pkg;
       env.send(req);
       env.wait_done(req);
       if (req.rdata.size() != 3 || req.last_resp() != AXI_SLVERR)
-        env.error($sformatf("burst with slice mismatch: %0d beats, resp %0d", req.rdata.size(),
-                            req.last_resp()));
+        env.error(
+            $sformatf(
+            "burst with slice mismatch: %0d beats, resp %0d", req.rdata.size(), req.last_resp()));
       env.wait_cycles(20);
       if (env.lookups != lookups || env.memory.fetches != fetches)
         env.error("a burst was looked up or fetched");
 
       // Slice mismatch
       line = line_addr(set, random_tag());
-      req = make_write(random_id(), line, cls, random_line(), '1);
+      req  = make_write(random_id(), line, cls, random_line(), '1);
       env.send(req);
       env.wait_done(req);
       previous = req.wdata[0];
@@ -502,8 +546,8 @@ package atc_tb_tests_pkg;
       env.send(req);
       env.wait_done(req);
       if (req.rdata.size() != 1 || req.last_resp() != AXI_DECERR)
-        env.error($sformatf("%s: %0d beats, resp %0d", req.describe(), req.rdata.size(),
-                            req.last_resp()));
+        env.error($sformatf(
+                  "%s: %0d beats, resp %0d", req.describe(), req.rdata.size(), req.last_resp()));
       req = make_write(random_id(), mismatched, cls, random_line(), partial_strobe());
       env.send(req);
       env.wait_done(req);
@@ -612,11 +656,12 @@ package atc_tb_tests_pkg;
       env.send(req);
       env.wait_done(req);
       if (req.last_resp() != resp)
-        env.error($sformatf("%s: %s answered %0d, expected %0d", what, req.describe(),
-                            req.last_resp(), resp));
+        env.error($sformatf(
+                  "%s: %s answered %0d, expected %0d", what, req.describe(), req.last_resp(), resp
+                  ));
       else if (resp == AXI_OKAY && req.rdata[0] != data)
-        env.error($sformatf("%s: %s returned %0h, expected %0h", what, req.describe(),
-                            req.rdata[0], data));
+        env.error($sformatf(
+                  "%s: %s returned %0h, expected %0h", what, req.describe(), req.rdata[0], data));
     endtask
 
     task write_expect(bit [47:0] line, int cls, bit [511:0] data, bit [63:0] strb, bit [1:0] resp,
@@ -625,8 +670,9 @@ package atc_tb_tests_pkg;
       env.send(req);
       env.wait_done(req);
       if (req.last_resp() != resp)
-        env.error($sformatf("%s: %s answered %0d, expected %0d", what, req.describe(),
-                            req.last_resp(), resp));
+        env.error($sformatf(
+                  "%s: %s answered %0d, expected %0d", what, req.describe(), req.last_resp(), resp
+                  ));
     endtask
 
     task test_reset_mid();
@@ -662,14 +708,18 @@ package atc_tb_tests_pkg;
         if (round == 0) begin
           for (int i = 0; i < 4000 && env.memory.fetch_outstanding < 32; i++) env.wait_cycles(1);
           if (env.memory.fetch_outstanding < 32)
-            env.error($sformatf("only %0d fetches open before the reset",
-                                env.memory.fetch_outstanding));
+            env.error($sformatf(
+                      "only %0d fetches open before the reset", env.memory.fetch_outstanding));
         end else begin
           env.wait_cycles($urandom_range(3000, 100));
         end
         traffic_stop = 1;
-        env.note($sformatf("reset in round %0d with %0d requests and %0d fetches open", round,
-                           env.requester.outstanding, env.memory.fetch_outstanding));
+        env.note($sformatf(
+                 "reset in round %0d with %0d requests and %0d fetches open",
+                 round,
+                 env.requester.outstanding,
+                 env.memory.fetch_outstanding
+                 ));
         env.reset($urandom_range(16, 1));
         while (traffic_running) env.wait_cycles(1);
         env.memory.fixed_latency = 0;
@@ -679,38 +729,54 @@ package atc_tb_tests_pkg;
         // First access, presented while the sweep runs
         env.exact = 1;
         set_traffic(3, 20, 3, 1);
-        cls = traffic_classes[0];
+        cls  = traffic_classes[0];
         line = any_offset(line_addr(traffic_sets[0], traffic_tags[0]));
         if (round % 2 == 0) first = make_read(random_id(), line, cls);
         else first = make_write(random_id(), line, cls, random_line(), partial_strobe());
         env.send(first);
         env.wait_ready(last_not_ready, first_ready);
         env.wait_done(first);
-        if (first_ready - env.release_cycle < sets ||
-            first_ready - env.release_cycle > sets + 64)
-          env.error($sformatf("init sweep took %0d cycles for %0d sets",
-                              first_ready - env.release_cycle, sets));
+        if (first_ready - env.release_cycle < sets || first_ready - env.release_cycle > sets + 64)
+          env.error($sformatf(
+                    "init sweep took %0d cycles for %0d sets", first_ready - env.release_cycle, sets
+                    ));
         if (env.first_upstream_ready >= 0 && env.first_upstream_ready < last_not_ready)
-          env.error($sformatf("upstream ready in cycle %0d, STATUS.READY still clear in cycle %0d",
-                              env.first_upstream_ready, last_not_ready));
+          env.error($sformatf(
+                    "upstream ready in cycle %0d, STATUS.READY still clear in cycle %0d",
+                    env.first_upstream_ready,
+                    last_not_ready
+                    ));
         if (!first.accepted || first.accept_cycle < last_not_ready)
-          env.error($sformatf("first %s accepted in cycle %0d, STATUS.READY clear in cycle %0d",
-                              first.describe(), first.accept_cycle, last_not_ready));
+          env.error($sformatf(
+                    "first %s accepted in cycle %0d, STATUS.READY clear in cycle %0d",
+                    first.describe(),
+                    first.accept_cycle,
+                    last_not_ready
+                    ));
         if (first.last_resp() != AXI_OKAY)
           env.error($sformatf("first %s answered %0d", first.describe(), first.last_resp()));
         else if (!first.is_write && first.rdata[0] != env.model.line(line))
-          env.error($sformatf("first %s returned %0h, expected %0h", first.describe(),
-                              first.rdata[0], env.model.line(line)));
-        env.note($sformatf("ready %0d cycles after reset, first %s accepted %0d cycles later",
-                           first_ready - env.release_cycle, first.is_write ? "write" : "read",
-                           first.accept_cycle - first_ready));
+          env.error($sformatf(
+                    "first %s returned %0h, expected %0h",
+                    first.describe(),
+                    first.rdata[0],
+                    env.model.line(
+                        line
+                    )
+                    ));
+        env.note($sformatf(
+                 "ready %0d cycles after reset, first %s accepted %0d cycles later",
+                 first_ready - env.release_cycle,
+                 first.is_write ? "write" : "read",
+                 first.accept_cycle - first_ready
+                 ));
 
         // Registers are back at their reset values
         expect_reg(REG_WAY_MASK + 12'(4 * $urandom_range(15)), 32'hFFFF, "WAY_MASK after reset");
 
         // The model's reset state predicts what follows
         for (int i = 0; i < arg("OPS", 300); i++)
-          exact_random_op(traffic_classes[$urandom_range(traffic_classes.size() - 1)]);
+        exact_random_op(traffic_classes[$urandom_range(traffic_classes.size()-1)]);
         check_counters(1);
       end
     endtask
@@ -719,8 +785,20 @@ package atc_tb_tests_pkg;
       bit [31:0] value;
       bit slverr;
       bit [31:0] config_value = 32'(set_w) | (32'd15 << 8) | (32'd31 << 16) | (32'd15 << 24);
-      bit [11:0] undefined[$] = '{12'h038, 12'h03C, 12'h050, 12'h054, 12'h05C, 12'h060, 12'h0FC,
-                                  12'h180, 12'h1FC, 12'h300, 12'h7FC, 12'hFFC};
+      bit [11:0] undefined[$] = '{
+          12'h038,
+          12'h03C,
+          12'h050,
+          12'h054,
+          12'h05C,
+          12'h060,
+          12'h0FC,
+          12'h180,
+          12'h1FC,
+          12'h300,
+          12'h7FC,
+          12'hFFC
+      };
       bit [15:0] early_mask = 16'($urandom) | 16'h1;
 
       // Served during the sweep
@@ -760,8 +838,7 @@ package atc_tb_tests_pkg;
       expect_reg(REG_ERR_ADDR_HI, 0, "ERR_ADDR_HI");
       expect_reg(REG_ERR_INJECT, 0, "ERR_INJECT");
       for (int c = 0; c < 16; c++) begin
-        expect_reg(REG_WAY_MASK + 12'(4 * c), c == 2 ? {16'h0, early_mask} : 32'hFFFF,
-                   "WAY_MASK");
+        expect_reg(REG_WAY_MASK + 12'(4 * c), c == 2 ? {16'h0, early_mask} : 32'hFFFF, "WAY_MASK");
         expect_reg(REG_MSHR_QUOTA + 12'(4 * c), 32'h1001, "MSHR_QUOTA");
         for (int k = 0; k < 4; k++) expect_reg(REG_COUNTERS + 12'(16 * c + 4 * k), 0, "counter");
       end
@@ -842,8 +919,8 @@ package atc_tb_tests_pkg;
       foreach (undefined[i]) begin
         env.apb_read(undefined[i], value, slverr);
         if (!slverr || value != 0)
-          env.error($sformatf("read of undefined %03h: %08h, PSLVERR %0d", undefined[i], value,
-                              slverr));
+          env.error($sformatf(
+                    "read of undefined %03h: %08h, PSLVERR %0d", undefined[i], value, slverr));
         env.apb_write(undefined[i], 32'hFFFF_FFFF, slverr);
         if (!slverr) env.error($sformatf("write of undefined %03h not refused", undefined[i]));
       end
@@ -871,7 +948,7 @@ package atc_tb_tests_pkg;
       env.exact = 1;
       set_traffic(samples, 1, 4, 1);
       for (int i = 0; i < samples; i++) begin
-        int cls = traffic_classes[i % 4];
+        int cls = traffic_classes[i%4];
         bit [47:0] line = line_addr(traffic_sets[i], random_tag());
         int latency;
         exact_op(0, line, cls, 0, 0, req);
@@ -914,7 +991,7 @@ package atc_tb_tests_pkg;
       end
       foreach (lines[i]) begin
         env.wait_outstanding_below(24);
-        env.send(make_read(random_id(), lines[i], traffic_classes[i % 4]));
+        env.send(make_read(random_id(), lines[i], traffic_classes[i%4]));
       end
       env.drain();
       while (!env.memory.quiet()) env.wait_cycles(1);
@@ -927,9 +1004,16 @@ package atc_tb_tests_pkg;
         begin
           while (!traffic_stop) begin
             while (env.requester.ar_queue.size() < 4)
-              env.send(make_read(traffic_ids[$urandom_range(traffic_ids.size() - 1)],
-                                 any_offset(lines[$urandom_range(lines.size() - 1)]),
-                                 traffic_classes[$urandom_range(3)]));
+            env.send(make_read(
+                     traffic_ids[$urandom_range(
+                         traffic_ids.size()-1
+                     )],
+                     any_offset(
+                         lines[$urandom_range(lines.size()-1)]
+                     ),
+                     traffic_classes[$urandom_range(
+                         3)]
+                     ));
             env.wait_cycles(1);
           end
         end
@@ -937,8 +1021,8 @@ package atc_tb_tests_pkg;
       env.wait_cycles(200);
       beats_before = env.requester.r_beats;
       cycle_before = env.cycle;
-      hits_before = 0;
-      done_before = 0;
+      hits_before  = 0;
+      done_before  = 0;
       foreach (traffic_classes[i]) begin
         hits_before += env.trace_hit[traffic_classes[i]];
         done_before += env.trace_done[traffic_classes[i]];
@@ -959,9 +1043,11 @@ package atc_tb_tests_pkg;
       if (done_after - done_before < window / 2)
         env.error($sformatf("only %0d lookups in the window", done_after - done_before));
       if (hits_after - hits_before != done_after - done_before)
-        env.error($sformatf("%0d of %0d lookups in the window were not hits",
-                            (done_after - done_before) - (hits_after - hits_before),
-                            done_after - done_before));
+        env.error($sformatf(
+                  "%0d of %0d lookups in the window were not hits",
+                  (done_after - done_before) - (hits_after - hits_before),
+                  done_after - done_before
+                  ));
       if (busy < 95.0) env.error($sformatf("R busy %0.2f%%, target 95%%", busy));
     endtask
   endclass

@@ -122,7 +122,7 @@ module tb_slc #(
   assign bus.s3_evict_dirty = dut.s3_evict_dirty;
   assign bus.s3_evict_laddr = dut.s3_evict_laddr;
 
-  atc_env env;
+  atc_env   env;
   atc_tests tests;
 
   initial begin
