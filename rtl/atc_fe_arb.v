@@ -105,12 +105,6 @@ module atc_fe_arb (
   wire                            ret_push;
   reg                             ret_pop;
 
-  // Install offers, registered
-  reg     [          CLASSES-1:0] inst_req_reg;
-  reg     [   CLASSES*MSHR_W-1:0] inst_idx_reg;
-  reg     [          CLASSES-1:0] inst_granted_reg;
-  reg     [          CLASSES-1:0] inst_granted_next;
-
   // Turn state
   reg     [          CLASSES-1:0] prefer_write_reg;
   reg     [          CLASSES-1:0] prefer_write_next;
@@ -203,28 +197,6 @@ module atc_fe_arb (
 
   assign credit_ok = credit_reg != {DWQ_CNT_W{1'b0}};
 
-  // The offers come late from the MSHR file, so we take them one cycle
-  // later. An offer is held until granted, but the copy taken in the cycle
-  // of its grant is stale and is masked for one cycle.
-  always @* begin
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      inst_granted_next[c] = inst_grant_valid && (win_cls == c[CLS_W-1:0]);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      inst_req_reg     <= {CLASSES{1'b0}};
-      inst_granted_reg <= {CLASSES{1'b0}};
-    end else begin
-      inst_req_reg     <= inst_req;
-      inst_granted_reg <= inst_granted_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    inst_idx_reg <= inst_req_idx;
-  end
 
   // Offers of each class
   always @* begin
@@ -237,7 +209,9 @@ module atc_fe_arb (
       ret_head_write = ret_write_reg[ret_slot];
       ret_head_idx = ret_idx_reg[ret_slot];
 
-      offer_install = inst_req_reg[c] && !inst_granted_reg[c] && credit_ok;
+      // Install offers come straight from the MSHR file, which drops an
+      // offer on its grant within the same cycle.
+      offer_install = inst_req[c] && credit_ok;
       offer_return = elig_return_reg[c] && (!ret_head_write || credit_ok);
       offer_read = elig_read_reg[c];
       offer_write = elig_write_reg[c] && credit_ok;
@@ -246,7 +220,7 @@ module atc_fe_arb (
       if (offer_install) begin
         cand_src[c*SRC_W+:SRC_W] = SRC_INSTALL;
         cand_op[c*OP_W+:OP_W]    = OP_INSTALL;
-        cand_idx[c*IDX_W+:IDX_W] = {1'b0, inst_idx_reg[c*MSHR_W+:MSHR_W]};
+        cand_idx[c*IDX_W+:IDX_W] = {1'b0, inst_req_idx[c*MSHR_W+:MSHR_W]};
       end else if (offer_return) begin
         cand_src[c*SRC_W+:SRC_W] = SRC_RETURN;
         cand_op[c*OP_W+:OP_W]    = ret_head_write ? OP_WRITE : OP_READ;
