@@ -1110,9 +1110,11 @@ package atc_tb_pkg;
         end
         if (cycle - last_progress > watchdog_limit) begin
           error($sformatf(
-                "watchdog: nothing completed for %0d cycles (%0d requests outstanding)",
+                "watchdog: nothing completed for %0d cycles (%0d requests, %0d fetches and %0d write-backs outstanding)",
                 watchdog_limit,
-                requester.outstanding
+                requester.outstanding,
+                memory.fetch_outstanding,
+                memory.wb_outstanding
                 ));
           finish();
         end
