@@ -221,7 +221,8 @@ module atc_memif (
       ar_skid_laddr_next = fill_req_laddr;
     end
 
-    m_axi_arvalid = ar_valid_reg;
+    // Held low through the first cycle of reset too, before the flop clears
+    m_axi_arvalid = ar_valid_reg & rst_n;
     m_axi_arid = ar_id_reg;
     m_axi_araddr = {ar_laddr_reg, slice_id, {OFFSET_W{1'b0}}};
   end
@@ -265,7 +266,7 @@ module atc_memif (
       aw_skid_laddr_next = wb_req_laddr;
     end
 
-    m_axi_awvalid = aw_valid_reg;
+    m_axi_awvalid = aw_valid_reg & rst_n;
     m_axi_awid = {1'b0, aw_id_reg};
     m_axi_awaddr = {aw_laddr_reg, slice_id, {OFFSET_W{1'b0}}};
   end
@@ -325,7 +326,7 @@ module atc_memif (
       end
     end
 
-    m_axi_wvalid = w_valid_reg;
+    m_axi_wvalid = w_valid_reg & rst_n;
     {m_axi_wlast, m_axi_wstrb, m_axi_wdata} = w_beat_reg;
   end
 

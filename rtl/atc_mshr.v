@@ -351,7 +351,9 @@ module atc_mshr #(
   end
 
   // Completed lines, copies and installs
-  assign mshr_done = entry_valid & entry_complete;
+  // Waiting reads are answered only once the install has passed S3, so a
+  // requester that waits for its data always finds the line in the tags
+  assign mshr_done = entry_valid & entry_installed;
   assign mshr_status = entry_status;
   assign copy_rd_data = entry_line[copy_rd_idx*LINE_W+:LINE_W];
 

@@ -9,6 +9,7 @@ module atc_regs #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [2:0] slice_id,
 
     // APB4 completer
     input  wire        s_apb_psel,
@@ -286,7 +287,10 @@ module atc_regs #(
         ADDR_MAINT_COUNT: read_data = maint_count_reg;
         ADDR_ECC_CORR: read_data = ecc_corr_reg;
         ADDR_ECC_UNCORR: read_data = ecc_uncorr_reg;
-        ADDR_ERR_ADDR_LO: read_data = {err_laddr_reg[REG_W-SET_LSB-1:0], {SET_LSB{1'b0}}};
+        ADDR_ERR_ADDR_LO:
+        read_data = {
+          err_laddr_reg[REG_W-SET_LSB-1:0], slice_id & {SLICE_W{err_valid_reg}}, {OFFSET_W{1'b0}}
+        };
         ADDR_ERR_ADDR_HI: begin
           read_data[ADDR_W-REG_W-1:0] = err_laddr_reg[LADDR_W-1:REG_W-SET_LSB];
           read_data[VALID_BIT] = err_valid_reg;

@@ -494,12 +494,13 @@ module atc_resp (
   end
 
   // Outputs
-  assign s_axi_rvalid = r_valid_reg;
+  // Held low through the first cycle of reset too, before the flop clears
+  assign s_axi_rvalid = r_valid_reg & rst_n;
   assign s_axi_rid = r_id_reg;
   assign s_axi_rdata = r_data_reg;
   assign s_axi_rresp = r_resp_reg;
   assign s_axi_rlast = r_last_reg;
-  assign s_axi_bvalid = b_valid_reg;
+  assign s_axi_bvalid = b_valid_reg & rst_n;
   assign s_axi_bid = b_id_reg;
   assign s_axi_bresp = b_resp_reg;
 

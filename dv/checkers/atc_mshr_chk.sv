@@ -151,7 +151,8 @@ module atc_mshr_chk (
 
   a_install_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_install |-> entry_cam[install_idx] && entry_granted[install_idx] && mshr_done[install_idx]);
+      s3_install |-> entry_cam[install_idx] && entry_granted[install_idx] &&
+      entry_beats[install_idx*FILL_BEATS+:FILL_BEATS] == {FILL_BEATS{1'b1}});
 
   // Copies and retirement
   a_copy_waiting :

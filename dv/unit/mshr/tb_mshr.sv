@@ -352,7 +352,7 @@ module tb_mshr #(
     int want_fill = 0;
 
     for (int i = 0; i < MSHRS; i++) begin
-      done[i] = m_valid[i] && m_beats[i] == 2'b11;
+      done[i] = m_valid[i] && m_installed[i];
       if (done[i] && mshr_status[i*2+:2] != m_status[i]) begin
         fail($sformatf("status of %0d is %0d, expected %0d", i, mshr_status[i*2+:2], m_status[i]));
       end
@@ -633,7 +633,7 @@ module tb_mshr #(
     begin
       int ready_i[$];
       for (int i = 0; i < MSHRS; i++) begin
-        if (m_valid[i] && m_beats[i] == 2'b11 && m_waiters[i] > 0) ready_i.push_back(i);
+        if (m_valid[i] && m_installed[i] && m_waiters[i] > 0) ready_i.push_back(i);
       end
       if (ready_i.size() != 0 && $urandom_range(99) < knob_copy_pct) begin
         int i = ready_i[$urandom_range(ready_i.size()-1)];
