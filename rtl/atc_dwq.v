@@ -37,26 +37,28 @@ module atc_dwq #(
   localparam KEY_W = SET_W + WAY_W;
   localparam PTR_W = DWQ_CNT_W - 1;
 
-  // Entries
-  reg     [LINE_CODE_W-1:0] entry_code_reg[0:DWQ_DEPTH-1];
-  reg     [      KEY_W-1:0] entry_key_reg [0:DWQ_DEPTH-1];
+  // Entries are flat vectors, so they stay flops and are never taken for a RAM
+  reg     [DWQ_DEPTH*LINE_CODE_W-1:0] entry_code_reg;
+  reg     [DWQ_DEPTH*LINE_CODE_W-1:0] entry_code_next;
+  reg     [      DWQ_DEPTH*KEY_W-1:0] entry_key_reg;
+  reg     [      DWQ_DEPTH*KEY_W-1:0] entry_key_next;
 
-  reg     [  DWQ_DEPTH-1:0] live_reg;
-  reg     [  DWQ_DEPTH-1:0] live_next;
-  reg     [      PTR_W-1:0] rd_ptr_reg;
-  reg     [      PTR_W-1:0] rd_ptr_next;
-  reg     [      PTR_W-1:0] wr_ptr_reg;
-  reg     [      PTR_W-1:0] wr_ptr_next;
-  reg     [  DWQ_CNT_W-1:0] count_reg;
-  reg     [  DWQ_CNT_W-1:0] count_next;
+  reg     [            DWQ_DEPTH-1:0] live_reg;
+  reg     [            DWQ_DEPTH-1:0] live_next;
+  reg     [                PTR_W-1:0] rd_ptr_reg;
+  reg     [                PTR_W-1:0] rd_ptr_next;
+  reg     [                PTR_W-1:0] wr_ptr_reg;
+  reg     [                PTR_W-1:0] wr_ptr_next;
+  reg     [            DWQ_CNT_W-1:0] count_reg;
+  reg     [            DWQ_CNT_W-1:0] count_next;
 
-  wire                      do_pop;
-  integer                   i;
+  wire                                do_pop;
+  integer                             i;
 
   assign do_pop     = pop && count_reg != 0;
   assign head_valid = count_reg != 0;
-  assign head_key   = entry_key_reg[rd_ptr_reg];
-  assign head_code  = entry_code_reg[rd_ptr_reg];
+  assign head_key   = entry_key_reg[rd_ptr_reg*KEY_W+:KEY_W];
+  assign head_code  = entry_code_reg[rd_ptr_reg*LINE_CODE_W+:LINE_CODE_W];
   assign full       = count_reg == DWQ_DEPTH;
 
   // Lookup
@@ -64,19 +66,20 @@ module atc_dwq #(
     lookup_hit  = 1'b0;
     lookup_code = {LINE_CODE_W{1'b0}};
     for (i = 0; i < DWQ_DEPTH; i = i + 1) begin
-      if (live_reg[i] && entry_key_reg[i] == lookup_key) begin
+      if (live_reg[i] && entry_key_reg[i*KEY_W+:KEY_W] == lookup_key) begin
         lookup_hit  = 1'b1;
-        lookup_code = lookup_code | entry_code_reg[i];
+        lookup_code = lookup_code | entry_code_reg[i*LINE_CODE_W+:LINE_CODE_W];
       end
     end
   end
 
-  // Pointers and live flags
+  // Pointers, entries and live flags
   always @* begin
-    live_next   = live_reg;
-    rd_ptr_next = rd_ptr_reg;
-    wr_ptr_next = wr_ptr_reg;
-    count_next  = count_reg;
+    live_next       = live_reg;
+    entry_code_next = entry_code_reg;
+    entry_key_next  = entry_key_reg;
+    rd_ptr_next     = rd_ptr_reg;
+    wr_ptr_next     = wr_ptr_reg;
 
     if (do_pop) begin
       live_next[rd_ptr_reg] = 1'b0;
@@ -87,12 +90,14 @@ module atc_dwq #(
     // the lookup, because the new line replaces it.
     if (push_valid) begin
       for (i = 0; i < DWQ_DEPTH; i = i + 1) begin
-        if (entry_key_reg[i] == push_key) begin
+        if (entry_key_reg[i*KEY_W+:KEY_W] == push_key) begin
           live_next[i] = 1'b0;
         end
       end
-      live_next[wr_ptr_reg] = 1'b1;
-      wr_ptr_next           = wr_ptr_reg + 1'b1;
+      live_next[wr_ptr_reg]                                = 1'b1;
+      entry_code_next[wr_ptr_reg*LINE_CODE_W+:LINE_CODE_W] = push_code;
+      entry_key_next[wr_ptr_reg*KEY_W+:KEY_W]              = push_key;
+      wr_ptr_next                                          = wr_ptr_reg + 1'b1;
     end
 
     count_next = count_reg + {{PTR_W{1'b0}}, push_valid} - {{PTR_W{1'b0}}, do_pop};
@@ -113,10 +118,8 @@ module atc_dwq #(
   end
 
   always @(posedge clk) begin
-    if (push_valid) begin
-      entry_code_reg[wr_ptr_reg] <= push_code;
-      entry_key_reg[wr_ptr_reg]  <= push_key;
-    end
+    entry_code_reg <= entry_code_next;
+    entry_key_reg  <= entry_key_next;
   end
 
 endmodule
