@@ -16,7 +16,8 @@ module atc_fe_arb (
     input wire [3:0] wr_push_cls,
     input wire [4:0] wr_push_idx,
 
-    // Write entries with their data in and no older same-ID write in flight
+    // Write entries with their data in and no older write of the same ID and
+    // line still ahead of S3
     input wire [31:0] wr_ready,
 
     // Installs

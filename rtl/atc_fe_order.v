@@ -1,9 +1,9 @@
 // Tracker entries of one channel with their per-ID order links.
 // A new entry finds the youngest entry of its ID (the one still marked tail)
 // in a CAM and links behind it. An entry is head of its ID once its
-// predecessor has been sent. With PASS_ORDER set we keep a second chain of
-// the same ID over the entries that go through the pipeline, so that a write
-// waits until the previous one of its ID has passed S3.
+// predecessor has been sent. With PASS_ORDER set we keep a second chain per
+// ID and line over the entries that go through the pipeline, so that a write
+// waits until the previous write of its ID to its line has passed S3.
 
 module atc_fe_order #(
     parameter ENTRIES = 64,
@@ -20,6 +20,8 @@ module atc_fe_order #(
     input  wire               alloc_valid,
     input  wire [   ID_W-1:0] alloc_id,
     input  wire               alloc_bypass,
+    // Valid entries on the same line as the new one, with PASS_ORDER only
+    input  wire [ENTRIES-1:0] alloc_same_line,
 
     // Response sent, entry freed
     input wire               sent_valid,
@@ -92,11 +94,12 @@ module atc_fe_order #(
   always @* begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
       alloc_onehot[i] = alloc_valid && (free_idx == i[ENTRY_W-1:0]);
-      sent_onehot[i]  = sent_valid && (sent_idx == i[ENTRY_W-1:0]);
-      pass_onehot[i]  = pass_valid && (pass_idx == i[ENTRY_W-1:0]);
-      same_id[i]      = valid_reg[i] && (id_reg[i] == alloc_id);
-      id_match[i]     = same_id[i] && tail_reg[i];
-      pass_match[i]   = same_id[i] && pass_tail_reg[i] && !alloc_bypass && (PASS_ORDER != 0);
+      sent_onehot[i] = sent_valid && (sent_idx == i[ENTRY_W-1:0]);
+      pass_onehot[i] = pass_valid && (pass_idx == i[ENTRY_W-1:0]);
+      same_id[i] = valid_reg[i] && (id_reg[i] == alloc_id);
+      id_match[i] = same_id[i] && tail_reg[i];
+      pass_match[i] = same_id[i] && alloc_same_line[i] && pass_tail_reg[i] && !alloc_bypass &&
+          (PASS_ORDER != 0);
     end
   end
 
@@ -193,7 +196,7 @@ module atc_fe_order #(
       if (alloc_valid && id_match[i]) begin
         succ_reg[i] <= free_idx;
       end
-      if (alloc_valid && same_id[i] && pass_tail_reg[i]) begin
+      if (alloc_valid && same_id[i] && alloc_same_line[i] && pass_tail_reg[i]) begin
         pass_succ_reg[i] <= free_idx;
       end
     end

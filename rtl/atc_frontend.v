@@ -131,6 +131,7 @@ module atc_frontend #(
   wire    [     WR_TRK-1:0] wr_valid;
   wire    [     WR_TRK-1:0] wr_ordered;
   wire                      wr_pass;
+  reg     [     WR_TRK-1:0] wr_same_line;
 
   // Read order has no S3 pass condition
   /* verilator lint_off UNUSEDSIGNAL */
@@ -207,26 +208,29 @@ module atc_frontend #(
       .ENTRY_W(RD_TRK_W),
       .ID_W   (S_ID_W)
   ) u_rd_order (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .free_valid  (rd_free_valid),
-      .free_idx    (rd_free_idx),
-      .alloc_valid (ar_fire),
-      .alloc_id    (s_axi_arid),
-      .alloc_bypass(1'b0),
-      .sent_valid  (rd_sent_valid),
-      .sent_idx    (rd_sent_idx),
-      .pass_valid  (1'b0),
-      .pass_idx    ({RD_TRK_W{1'b0}}),
-      .valid       (rd_valid),
-      .head        (rd_head),
-      .ordered     (rd_ordered)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .free_valid     (rd_free_valid),
+      .free_idx       (rd_free_idx),
+      .alloc_valid    (ar_fire),
+      .alloc_id       (s_axi_arid),
+      .alloc_bypass   (1'b0),
+      .alloc_same_line({RD_TRK{1'b1}}),
+      .sent_valid     (rd_sent_valid),
+      .sent_idx       (rd_sent_idx),
+      .pass_valid     (1'b0),
+      .pass_idx       ({RD_TRK_W{1'b0}}),
+      .valid          (rd_valid),
+      .head           (rd_head),
+      .ordered        (rd_ordered)
   );
 
-  // Write tracker. We issue the writes of one ID one at a time through S3,
-  // whatever their lines, which is stricter than the same-line rule and
-  // needs no line compare. Error writes never reach S3 and stay out of this
-  // order.
+  // Write tracker. Error writes never reach S3 and stay out of the pass order.
+  always @* begin
+    for (i = 0; i < WR_TRK; i = i + 1) begin
+      wr_same_line[i] = wr_laddr_reg[i] == s_axi_awaddr[ADDR_W-1:SET_LSB];
+    end
+  end
   assign wr_pass = s3_valid && (s3_op == OP_WRITE) && (s3_kind != KIND_RETURN);
 
   atc_fe_order #(
@@ -235,20 +239,21 @@ module atc_frontend #(
       .ID_W      (S_ID_W),
       .PASS_ORDER(1)
   ) u_wr_order (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .free_valid  (wr_free_valid),
-      .free_idx    (wr_free_idx),
-      .alloc_valid (aw_fire),
-      .alloc_id    (s_axi_awid),
-      .alloc_bypass(aw_err != RESP_OKAY),
-      .sent_valid  (wr_sent_valid),
-      .sent_idx    (wr_sent_idx),
-      .pass_valid  (wr_pass),
-      .pass_idx    (s3_idx[WR_TRK_W-1:0]),
-      .valid       (wr_valid),
-      .head        (wr_head),
-      .ordered     (wr_ordered)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .free_valid     (wr_free_valid),
+      .free_idx       (wr_free_idx),
+      .alloc_valid    (aw_fire),
+      .alloc_id       (s_axi_awid),
+      .alloc_bypass   (aw_err != RESP_OKAY),
+      .alloc_same_line(wr_same_line),
+      .sent_valid     (wr_sent_valid),
+      .sent_idx       (wr_sent_idx),
+      .pass_valid     (wr_pass),
+      .pass_idx       (s3_idx[WR_TRK_W-1:0]),
+      .valid          (wr_valid),
+      .head           (wr_head),
+      .ordered        (wr_ordered)
   );
 
   // Line addresses
