@@ -198,7 +198,6 @@ module atc_fe_arb (
 
   assign credit_ok = credit_reg != {DWQ_CNT_W{1'b0}};
 
-
   // Offers of each class
   always @* begin
     cls_req  = {CLASSES{1'b0}};
