@@ -16,4 +16,11 @@ EVENT_SIM_RUN = $(EVENT_SIM) sim --timescale 1ns/1ps -Irtl -Idv/model -Idv/tb \
 # Elaboration checks for the elab target
 ELAB_RUN = $(SYNTH_TOOL) lint --top atc_slc --rules chip --no-latches -Irtl
 
-SYNTH_RUN = @echo "synth: not set up yet"; false
+# Synthesis at the ASAP7 slow corner with RAM macros, full size and SET_W 7
+# FLOW_HOME must point at OpenROAD-flow-scripts for the platform files.
+SYNTH_THREADS ?= $(JOBS)
+SYNTH_CMD = $(SYNTH_TOOL) tools/synth.tcl RTL_F=$(RTL_F) SDC=syn/atc_slc.sdc \
+	THREADS=$(SYNTH_THREADS)
+SYNTH_RUN = $(SYNTH_CMD) SET_W=10 OUT=$(BUILD)/synth && cat $(BUILD)/synth/summary.rpt
+SYNTH_SMALL_RUN = $(SYNTH_CMD) SET_W=7 OUT=$(BUILD)/synth_small && \
+	cat $(BUILD)/synth_small/summary.rpt
