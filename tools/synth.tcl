@@ -83,10 +83,9 @@ set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L} -per_po
 set_design_rules -same_polarity -keep_macros
 set_reset_inputs rst_n
 
-# Small queues of the units stay in flops even past the default limit of
-# 4096 bits (the data write queue holds 8 x 576). Larger arrays must go
-# through the RAM wrappers, so anything over this stops the run.
-set_memory_limit 8192
+# An array over 4096 bits that did not go through the RAM wrappers stops the
+# run, because it would be built from flops.
+set_memory_limit 4096
 set_thread_count $opt(THREADS)
 
 link_design $opt(TOP)
