@@ -27,6 +27,7 @@ module atc_data #(
     input wire [ 38:0] s3_evict_laddr,
     input wire [  3:0] s3_wbb_idx,
     input wire [  1:0] s3_inst_resp,
+    input wire         s3_inst_bypass,
     input wire [511:0] s3_inst_data,
     input wire [511:0] wdb_rd_data,
     input wire [ 63:0] wdb_rd_strb,
@@ -106,6 +107,8 @@ module atc_data #(
   reg                    d1_evict_dirty_next;
   reg  [            1:0] d1_inst_resp_reg;
   reg  [            1:0] d1_inst_resp_next;
+  reg                    d1_inst_bypass_reg;
+  reg                    d1_inst_bypass_next;
   reg  [    LADDR_W-1:0] d1_laddr_reg;
   reg  [    LADDR_W-1:0] d1_laddr_next;
   reg  [    LADDR_W-1:0] d1_evict_laddr_reg;
@@ -235,6 +238,7 @@ module atc_data #(
     d1_full_next        = s3_full;
     d1_evict_dirty_next = s3_evict_dirty;
     d1_inst_resp_next   = s3_inst_resp;
+    d1_inst_bypass_next = s3_inst_bypass;
     d1_laddr_next       = s3_laddr;
     d1_evict_laddr_next = s3_evict_laddr;
     d1_way_next         = s3_way;
@@ -261,6 +265,7 @@ module atc_data #(
       d1_full_reg        <= 1'b0;
       d1_evict_dirty_reg <= 1'b0;
       d1_inst_resp_reg   <= RESP_OKAY;
+      d1_inst_bypass_reg <= 1'b0;
     end else begin
       d1_valid_reg       <= d1_valid_next;
       d1_op_reg          <= d1_op_next;
@@ -268,6 +273,7 @@ module atc_data #(
       d1_full_reg        <= d1_full_next;
       d1_evict_dirty_reg <= d1_evict_dirty_next;
       d1_inst_resp_reg   <= d1_inst_resp_next;
+      d1_inst_bypass_reg <= d1_inst_bypass_next;
     end
   end
 
@@ -296,7 +302,8 @@ module atc_data #(
     d1_flags[F_READ]    = (d1_is_read && d1_hit) || (d1_is_write && d1_hit && !d1_full_reg) ||
         d1_evict_dirty_reg;
     d1_flags[F_WRITE]   = (d1_is_write && d1_hit) || d1_full_write ||
-        (d1_is_install && d1_kind_reg == KIND_INSTALL && d1_inst_resp_reg == RESP_OKAY);
+        (d1_is_install && d1_kind_reg == KIND_INSTALL && d1_inst_resp_reg == RESP_OKAY &&
+         !d1_inst_bypass_reg);
     d1_flags[F_MERGE] = d1_is_write && d1_hit && !d1_full_reg;
     d1_flags[F_RESP_RD] = d1_is_read && d1_hit;
     d1_flags[F_RESP_WR] = (d1_is_write && d1_hit) || d1_full_write;

@@ -94,7 +94,7 @@ module atc_fe_arb (
 
   // Return queues
   reg     [CLASSES*RET_DEPTH-1:0] ret_write_reg;
-  reg     [            IDX_W-1:0] ret_idx_reg       [0:CLASSES*RET_DEPTH-1];
+  reg     [            IDX_W-1:0] ret_idx_reg          [0:CLASSES*RET_DEPTH-1];
   reg     [CLASSES*RET_PTR_W-1:0] ret_rd_ptr_reg;
   reg     [CLASSES*RET_PTR_W-1:0] ret_rd_ptr_next;
   reg     [CLASSES*RET_PTR_W-1:0] ret_wr_ptr_reg;
@@ -103,6 +103,9 @@ module atc_fe_arb (
   reg     [CLASSES*RET_CNT_W-1:0] ret_count_next;
   reg     [          CLASSES-1:0] hold_reg;
   reg     [          CLASSES-1:0] hold_next;
+  reg     [                  1:0] release_history_reg;
+  reg     [                  1:0] release_history_next;
+  wire                            release_recent;
   wire                            ret_push;
   reg                             ret_pop;
 
@@ -314,12 +317,15 @@ module atc_fe_arb (
     end
   end
 
-  // A release in the same cycle as a return leaves the class free, because
-  // the returned request may have been decided before the resource freed.
+  // A release in the same cycle as a return, or in the two cycles before it,
+  // leaves the class free. The returned request searched the MSHR and
+  // write-back buffer in S2, and a write-back buffer entry reports its
+  // release in the cycle before it leaves the CAM, so that release may
+  // already be gone when the return reaches us.
   always @* begin
     hold_next = hold_reg;
     for (c = 0; c < CLASSES; c = c + 1) begin
-      if (ret_push && (s3_cls == c[CLS_W-1:0])) begin
+      if (ret_push && (s3_cls == c[CLS_W-1:0]) && !release_recent) begin
         hold_next[c] = 1'b1;
       end
     end
@@ -327,6 +333,12 @@ module atc_fe_arb (
       hold_next = {CLASSES{1'b0}};
     end
   end
+
+  always @* begin
+    release_history_next = {release_history_reg[0], hold_release};
+  end
+
+  assign release_recent = |release_history_reg;
 
   // Eligibility for the next cycle. A write head that gets ready in this
   // cycle is seen one cycle later, which is only conservative because a
@@ -371,29 +383,31 @@ module atc_fe_arb (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ret_rd_ptr_reg   <= {(CLASSES * RET_PTR_W) {1'b0}};
-      ret_wr_ptr_reg   <= {(CLASSES * RET_PTR_W) {1'b0}};
-      ret_count_reg    <= {(CLASSES * RET_CNT_W) {1'b0}};
-      hold_reg         <= {CLASSES{1'b0}};
-      elig_return_reg  <= {CLASSES{1'b0}};
-      elig_read_reg    <= {CLASSES{1'b0}};
-      elig_write_reg   <= {CLASSES{1'b0}};
-      prefer_write_reg <= {CLASSES{1'b0}};
-      rr_mask_reg      <= {CLASSES{1'b0}};
-      maint_count_reg  <= 3'd0;
-      credit_reg       <= DWQ_DEPTH[DWQ_CNT_W-1:0];
+      ret_rd_ptr_reg      <= {(CLASSES * RET_PTR_W) {1'b0}};
+      ret_wr_ptr_reg      <= {(CLASSES * RET_PTR_W) {1'b0}};
+      ret_count_reg       <= {(CLASSES * RET_CNT_W) {1'b0}};
+      hold_reg            <= {CLASSES{1'b0}};
+      release_history_reg <= 2'b00;
+      elig_return_reg     <= {CLASSES{1'b0}};
+      elig_read_reg       <= {CLASSES{1'b0}};
+      elig_write_reg      <= {CLASSES{1'b0}};
+      prefer_write_reg    <= {CLASSES{1'b0}};
+      rr_mask_reg         <= {CLASSES{1'b0}};
+      maint_count_reg     <= 3'd0;
+      credit_reg          <= DWQ_DEPTH[DWQ_CNT_W-1:0];
     end else begin
-      ret_rd_ptr_reg   <= ret_rd_ptr_next;
-      ret_wr_ptr_reg   <= ret_wr_ptr_next;
-      ret_count_reg    <= ret_count_next;
-      hold_reg         <= hold_next;
-      elig_return_reg  <= elig_return_next;
-      elig_read_reg    <= elig_read_next;
-      elig_write_reg   <= elig_write_next;
-      prefer_write_reg <= prefer_write_next;
-      rr_mask_reg      <= rr_mask_next;
-      maint_count_reg  <= maint_count_next;
-      credit_reg       <= credit_next;
+      ret_rd_ptr_reg      <= ret_rd_ptr_next;
+      ret_wr_ptr_reg      <= ret_wr_ptr_next;
+      ret_count_reg       <= ret_count_next;
+      hold_reg            <= hold_next;
+      release_history_reg <= release_history_next;
+      elig_return_reg     <= elig_return_next;
+      elig_read_reg       <= elig_read_next;
+      elig_write_reg      <= elig_write_next;
+      prefer_write_reg    <= prefer_write_next;
+      rr_mask_reg         <= rr_mask_next;
+      maint_count_reg     <= maint_count_next;
+      credit_reg          <= credit_next;
     end
   end
 

@@ -47,6 +47,7 @@ module atc_mshr #(
 
     // Install data in S3
     output wire [  1:0] s3_inst_resp,
+    output wire         s3_inst_bypass,
     output wire         s3_inst_dirty,
     output wire [511:0] s3_inst_data,
 
@@ -358,6 +359,7 @@ module atc_mshr #(
   assign copy_rd_data = entry_line[copy_rd_idx*LINE_W+:LINE_W];
 
   assign s3_inst_resp = entry_status[install_idx*2+:2];
+  assign s3_inst_bypass = entry_bypass[install_idx];
   assign s3_inst_dirty = entry_dirty[install_idx];
   assign s3_inst_data = entry_line[install_idx*LINE_W+:LINE_W];
 

@@ -124,170 +124,171 @@ module atc_slc #(
   `include "atc_defs.vh"
 
   // Configuration from the register file
-  wire                          accept_en;
-  wire [        POLICY_W-1:0]   cfg_policy;
-  wire [   CLASSES*WAYS-1:0]    cfg_way_mask;
-  wire [      CLASSES*6-1:0]    cfg_mshr_reserve;
-  wire [      CLASSES*6-1:0]    cfg_mshr_max;
-  wire [                 4:0]   cfg_wb_cap;
-  wire [                 1:0]   cfg_epsilon;
-  wire                          inject_single;
-  wire                          inject_double;
-  wire [                 2:0]   inject_word;
-  wire                          inject_done;
+  wire                      accept_en;
+  wire [      POLICY_W-1:0] cfg_policy;
+  wire [  CLASSES*WAYS-1:0] cfg_way_mask;
+  wire [     CLASSES*6-1:0] cfg_mshr_reserve;
+  wire [     CLASSES*6-1:0] cfg_mshr_max;
+  wire [               4:0] cfg_wb_cap;
+  wire [               1:0] cfg_epsilon;
+  wire                      inject_single;
+  wire                      inject_double;
+  wire [               2:0] inject_word;
+  wire                      inject_done;
 
   // Maintenance and init requests into the arbiter
-  wire                          maint_req_valid;
-  wire                          maint_req_ready;
-  wire [            OP_W-1:0]   maint_req_op;
-  wire [         LADDR_W-1:0]   maint_req_laddr;
+  wire                      maint_req_valid;
+  wire                      maint_req_ready;
+  wire [          OP_W-1:0] maint_req_op;
+  wire [       LADDR_W-1:0] maint_req_laddr;
 
   // Issue into S1
-  wire                          iss_valid;
-  wire [            OP_W-1:0]   iss_op;
-  wire [           CLS_W-1:0]   iss_cls;
-  wire [         LADDR_W-1:0]   iss_laddr;
-  wire [           IDX_W-1:0]   iss_idx;
-  wire                          iss_full;
+  wire                      iss_valid;
+  wire [          OP_W-1:0] iss_op;
+  wire [         CLS_W-1:0] iss_cls;
+  wire [       LADDR_W-1:0] iss_laddr;
+  wire [         IDX_W-1:0] iss_idx;
+  wire                      iss_full;
 
   // Write data buffer read, address in S2 and data in S3
-  wire                          wdb_rd_en;
-  wire [        WR_TRK_W-1:0]   wdb_rd_idx;
-  wire [          LINE_W-1:0]   wdb_rd_data;
-  wire [      LINE_BYTES-1:0]   wdb_rd_strb;
+  wire                      wdb_rd_en;
+  wire [      WR_TRK_W-1:0] wdb_rd_idx;
+  wire [        LINE_W-1:0] wdb_rd_data;
+  wire [    LINE_BYTES-1:0] wdb_rd_strb;
 
   // S3 outcome, seen by every unit
-  wire                          s3_valid;
-  wire [            OP_W-1:0]   s3_op;
-  wire [           CLS_W-1:0]   s3_cls;
-  wire [         LADDR_W-1:0]   s3_laddr;
-  wire [           IDX_W-1:0]   s3_idx;
-  wire                          s3_full;
-  wire [          KIND_W-1:0]   s3_kind;
-  wire [           WAY_W-1:0]   s3_way;
-  wire [          MSHR_W-1:0]   s3_mshr;
-  wire                          s3_evict;
-  wire                          s3_evict_dirty;
-  wire [         LADDR_W-1:0]   s3_evict_laddr;
-  wire [           WBB_W-1:0]   s3_wbb_idx;
-  wire [                 1:0]   s3_inst_resp;
-  wire                          s3_inst_dirty;
-  wire [          LINE_W-1:0]   s3_inst_data;
+  wire                      s3_valid;
+  wire [          OP_W-1:0] s3_op;
+  wire [         CLS_W-1:0] s3_cls;
+  wire [       LADDR_W-1:0] s3_laddr;
+  wire [         IDX_W-1:0] s3_idx;
+  wire                      s3_full;
+  wire [        KIND_W-1:0] s3_kind;
+  wire [         WAY_W-1:0] s3_way;
+  wire [        MSHR_W-1:0] s3_mshr;
+  wire                      s3_evict;
+  wire                      s3_evict_dirty;
+  wire [       LADDR_W-1:0] s3_evict_laddr;
+  wire [         WBB_W-1:0] s3_wbb_idx;
+  wire [               1:0] s3_inst_resp;
+  wire                      s3_inst_bypass;
+  wire                      s3_inst_dirty;
+  wire [        LINE_W-1:0] s3_inst_data;
 
   // MSHR lookups by the tag pipeline
-  wire [         LADDR_W-1:0]   s2_lk_laddr;
-  wire                          mshr_lk_hit;
-  wire [          MSHR_W-1:0]   mshr_lk_idx;
-  wire                          mshr_lk_bypass;
-  wire [            WAYS-1:0]   mshr_lk_pend;
-  wire                          mshr_free_valid;
-  wire [          MSHR_W-1:0]   mshr_free_idx;
-  wire [         CLASSES-1:0]   mshr_alloc_ok;
-  wire [          MSHR_W-1:0]   inst_lk_idx;
-  wire [         LADDR_W-1:0]   inst_lk_laddr;
-  wire [           WAY_W-1:0]   inst_lk_way;
-  wire                          inst_lk_bypass;
+  wire [       LADDR_W-1:0] s2_lk_laddr;
+  wire                      mshr_lk_hit;
+  wire [        MSHR_W-1:0] mshr_lk_idx;
+  wire                      mshr_lk_bypass;
+  wire [          WAYS-1:0] mshr_lk_pend;
+  wire                      mshr_free_valid;
+  wire [        MSHR_W-1:0] mshr_free_idx;
+  wire [       CLASSES-1:0] mshr_alloc_ok;
+  wire [        MSHR_W-1:0] inst_lk_idx;
+  wire [       LADDR_W-1:0] inst_lk_laddr;
+  wire [         WAY_W-1:0] inst_lk_way;
+  wire                      inst_lk_bypass;
 
   // Write-back buffer lookups by the tag pipeline
-  wire                          wbb_lk_hit;
-  wire [           WBB_W-1:0]   wbb_lk_idx;
-  wire                          wbb_lk_full;
-  wire                          wbb_free_valid;
-  wire [           WBB_W-1:0]   wbb_free_idx;
-  wire [         CLASSES-1:0]   wbb_alloc_ok;
+  wire                      wbb_lk_hit;
+  wire [         WBB_W-1:0] wbb_lk_idx;
+  wire                      wbb_lk_full;
+  wire                      wbb_free_valid;
+  wire [         WBB_W-1:0] wbb_free_idx;
+  wire [       CLASSES-1:0] wbb_alloc_ok;
 
   // Installs offered to the arbiter, one per class
-  wire [         CLASSES-1:0]   inst_req;
-  wire [  CLASSES*MSHR_W-1:0]   inst_req_idx;
-  wire                          inst_grant_valid;
-  wire [          MSHR_W-1:0]   inst_grant_idx;
+  wire [       CLASSES-1:0] inst_req;
+  wire [CLASSES*MSHR_W-1:0] inst_req_idx;
+  wire                      inst_grant_valid;
+  wire [        MSHR_W-1:0] inst_grant_idx;
 
   // Fill path
-  wire                          fill_req_valid;
-  wire                          fill_req_ready;
-  wire [          MSHR_W-1:0]   fill_req_idx;
-  wire [         LADDR_W-1:0]   fill_req_laddr;
-  wire                          fill_valid;
-  wire [          MSHR_W-1:0]   fill_idx;
-  wire                          fill_beat;
-  wire [        M_DATA_W-1:0]   fill_data;
-  wire [                 1:0]   fill_resp;
+  wire                      fill_req_valid;
+  wire                      fill_req_ready;
+  wire [        MSHR_W-1:0] fill_req_idx;
+  wire [       LADDR_W-1:0] fill_req_laddr;
+  wire                      fill_valid;
+  wire [        MSHR_W-1:0] fill_idx;
+  wire                      fill_beat;
+  wire [      M_DATA_W-1:0] fill_data;
+  wire [               1:0] fill_resp;
 
   // Completed MSHR lines copied to their readers
-  wire [           MSHRS-1:0]   mshr_done;
-  wire [         MSHRS*2-1:0]   mshr_status;
-  wire [          MSHR_W-1:0]   copy_rd_idx;
-  wire [          LINE_W-1:0]   copy_rd_data;
-  wire                          copy_done_valid;
-  wire [          MSHR_W-1:0]   copy_done_idx;
-  wire                          mshr_freed;
-  wire                          fill_err_evt;
-  wire [         LADDR_W-1:0]   fill_err_laddr;
+  wire [         MSHRS-1:0] mshr_done;
+  wire [       MSHRS*2-1:0] mshr_status;
+  wire [        MSHR_W-1:0] copy_rd_idx;
+  wire [        LINE_W-1:0] copy_rd_data;
+  wire                      copy_done_valid;
+  wire [        MSHR_W-1:0] copy_done_idx;
+  wire                      mshr_freed;
+  wire                      fill_err_evt;
+  wire [       LADDR_W-1:0] fill_err_laddr;
 
   // Data array results
-  wire                          d3_rd_valid;
-  wire [        RD_TRK_W-1:0]   d3_rd_idx;
-  wire [          LINE_W-1:0]   d3_rd_data;
-  wire [                 1:0]   d3_rd_resp;
-  wire                          d4_wr_valid;
-  wire [        WR_TRK_W-1:0]   d4_wr_idx;
-  wire [                 1:0]   d4_wr_resp;
-  wire [                 1:0]   dwq_credit_ret;
-  wire                          dwq_drain_req;
-  wire                          ecc_corr_evt;
-  wire                          ecc_uncorr_evt;
-  wire [         LADDR_W-1:0]   ecc_err_laddr;
+  wire                      d3_rd_valid;
+  wire [      RD_TRK_W-1:0] d3_rd_idx;
+  wire [        LINE_W-1:0] d3_rd_data;
+  wire [               1:0] d3_rd_resp;
+  wire                      d4_wr_valid;
+  wire [      WR_TRK_W-1:0] d4_wr_idx;
+  wire [               1:0] d4_wr_resp;
+  wire [               1:0] dwq_credit_ret;
+  wire                      dwq_drain_req;
+  wire                      ecc_corr_evt;
+  wire                      ecc_uncorr_evt;
+  wire [       LADDR_W-1:0] ecc_err_laddr;
 
   // Write-back buffer fill and drain
-  wire                          wbb_wr_valid;
-  wire [           WBB_W-1:0]   wbb_wr_idx;
-  wire [          LINE_W-1:0]   wbb_wr_data;
-  wire [      LINE_BYTES-1:0]   wbb_wr_strb;
-  wire                          wb_req_valid;
-  wire                          wb_req_ready;
-  wire [           WBB_W-1:0]   wb_req_idx;
-  wire [         LADDR_W-1:0]   wb_req_laddr;
-  wire                          wb_rd_en;
-  wire [           WBB_W-1:0]   wb_rd_idx;
-  wire                          wb_rd_beat;
-  wire [        M_DATA_W-1:0]   wb_rd_data;
-  wire [        M_STRB_W-1:0]   wb_rd_strb;
-  wire                          wb_done_valid;
-  wire [           WBB_W-1:0]   wb_done_idx;
-  wire [                 1:0]   wb_done_resp;
-  wire                          wbb_bdone_valid;
-  wire [        WR_TRK_W-1:0]   wbb_bdone_idx;
-  wire [                 1:0]   wbb_bdone_resp;
-  wire                          wbb_freed;
-  wire                          wb_err_evt;
-  wire [         LADDR_W-1:0]   wb_err_laddr;
+  wire                      wbb_wr_valid;
+  wire [         WBB_W-1:0] wbb_wr_idx;
+  wire [        LINE_W-1:0] wbb_wr_data;
+  wire [    LINE_BYTES-1:0] wbb_wr_strb;
+  wire                      wb_req_valid;
+  wire                      wb_req_ready;
+  wire [         WBB_W-1:0] wb_req_idx;
+  wire [       LADDR_W-1:0] wb_req_laddr;
+  wire                      wb_rd_en;
+  wire [         WBB_W-1:0] wb_rd_idx;
+  wire                      wb_rd_beat;
+  wire [      M_DATA_W-1:0] wb_rd_data;
+  wire [      M_STRB_W-1:0] wb_rd_strb;
+  wire                      wb_done_valid;
+  wire [         WBB_W-1:0] wb_done_idx;
+  wire [               1:0] wb_done_resp;
+  wire                      wbb_bdone_valid;
+  wire [      WR_TRK_W-1:0] wbb_bdone_idx;
+  wire [               1:0] wbb_bdone_resp;
+  wire                      wbb_freed;
+  wire                      wb_err_evt;
+  wire [       LADDR_W-1:0] wb_err_laddr;
 
   // Response bookkeeping
-  wire                          rd_alloc_valid;
-  wire [        RD_TRK_W-1:0]   rd_alloc_idx;
-  wire [          S_ID_W-1:0]   rd_alloc_id;
-  wire [                 1:0]   rd_alloc_err;
-  wire [                 7:0]   rd_alloc_len;
-  wire                          wr_alloc_valid;
-  wire [        WR_TRK_W-1:0]   wr_alloc_idx;
-  wire [          S_ID_W-1:0]   wr_alloc_id;
-  wire [                 1:0]   wr_alloc_err;
-  wire                          wr_err_done_valid;
-  wire [        WR_TRK_W-1:0]   wr_err_done_idx;
-  wire [          RD_TRK-1:0]   rd_head;
-  wire [          WR_TRK-1:0]   wr_head;
-  wire                          rd_sent_valid;
-  wire [        RD_TRK_W-1:0]   rd_sent_idx;
-  wire                          wr_sent_valid;
-  wire [        WR_TRK_W-1:0]   wr_sent_idx;
+  wire                      rd_alloc_valid;
+  wire [      RD_TRK_W-1:0] rd_alloc_idx;
+  wire [        S_ID_W-1:0] rd_alloc_id;
+  wire [               1:0] rd_alloc_err;
+  wire [               7:0] rd_alloc_len;
+  wire                      wr_alloc_valid;
+  wire [      WR_TRK_W-1:0] wr_alloc_idx;
+  wire [        S_ID_W-1:0] wr_alloc_id;
+  wire [               1:0] wr_alloc_err;
+  wire                      wr_err_done_valid;
+  wire [      WR_TRK_W-1:0] wr_err_done_idx;
+  wire [        RD_TRK-1:0] rd_head;
+  wire [        WR_TRK-1:0] wr_head;
+  wire                      rd_sent_valid;
+  wire [      RD_TRK_W-1:0] rd_sent_idx;
+  wire                      wr_sent_valid;
+  wire [      WR_TRK_W-1:0] wr_sent_idx;
 
   // Idle flags for quiesce
-  wire                          front_idle;
-  wire                          pipe_idle;
-  wire                          mshr_idle;
-  wire                          wbb_idle;
+  wire                      front_idle;
+  wire                      pipe_idle;
+  wire                      mshr_idle;
+  wire                      wbb_idle;
 
-  wire                          hold_release;
+  wire                      hold_release;
 
   assign hold_release = mshr_freed | wbb_freed;
 
@@ -445,6 +446,7 @@ module atc_slc #(
       .wdb_rd_data     (wdb_rd_data),
       .wdb_rd_strb     (wdb_rd_strb),
       .s3_inst_resp    (s3_inst_resp),
+      .s3_inst_bypass  (s3_inst_bypass),
       .s3_inst_dirty   (s3_inst_dirty),
       .s3_inst_data    (s3_inst_data),
       .inst_req        (inst_req),
@@ -490,6 +492,7 @@ module atc_slc #(
       .s3_evict_laddr(s3_evict_laddr),
       .s3_wbb_idx    (s3_wbb_idx),
       .s3_inst_resp  (s3_inst_resp),
+      .s3_inst_bypass(s3_inst_bypass),
       .s3_inst_data  (s3_inst_data),
       .wdb_rd_data   (wdb_rd_data),
       .wdb_rd_strb   (wdb_rd_strb),

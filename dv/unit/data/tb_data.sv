@@ -73,6 +73,7 @@ module tb_data #(
       .s3_evict_laddr(s3_evict_laddr),
       .s3_wbb_idx    (s3_wbb_idx),
       .s3_inst_resp  (s3_inst_resp),
+      .s3_inst_bypass(1'b0),
       .s3_inst_data  (s3_inst_data),
       .wdb_rd_data   (wdb_rd_data),
       .wdb_rd_strb   (wdb_rd_strb),
