@@ -25,12 +25,12 @@ VL_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) \
 	-Irtl -Idv/model -Idv/tb
 
-.PHONY: all lint test test-verilator test-event elab model synth pnr clean help
+.PHONY: all lint test test-verilator test-event elab model synth synth-small pnr clean help
 
 all: lint test elab
 
 help:
-	@echo "make lint | test | elab | model | synth | pnr | clean"
+	@echo "make lint | test | elab | model | synth | synth-small | pnr | clean"
 
 # Lint every shipped build with Verilator and slang
 lint:
@@ -74,6 +74,9 @@ model:
 
 synth:
 	$(SYNTH_RUN)
+
+synth-small:
+	$(SYNTH_SMALL_RUN)
 
 clean:
 	rm -rf $(BUILD)
