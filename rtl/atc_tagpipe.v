@@ -49,6 +49,12 @@ module atc_tagpipe #(
     input  wire [ 1:0] s3_inst_resp,
     input  wire        s3_inst_dirty,
 
+    // Learned values of every class, for the draw made in S3
+    input wire [    15:0] lrn_psel_msb,
+    input wire [    15:0] lrn_brrip_hit,
+    input wire [    15:0] lrn_pdp_age,
+    input wire [16*7-1:0] lrn_pd,
+
     // S3 bus
     output wire        s3_valid,
     output wire [ 2:0] s3_op,
@@ -63,6 +69,7 @@ module atc_tagpipe #(
     output reg         s3_evict_dirty,
     output reg  [38:0] s3_evict_laddr,
     output reg  [ 3:0] s3_wbb_idx,
+    output wire        s3_draw,
 
     output wire pipe_idle
 );
@@ -78,6 +85,8 @@ module atc_tagpipe #(
   localparam DIRTY_BIT = TAG_W;
   localparam VALID_BIT = TAG_W + 1;
   localparam ROW_W = WAYS * ENTRY_W;
+  localparam LEADER_W = SET_W - 5;
+  localparam PD_W = 7;
 
   /* verilator lint_off UNUSED */
   // The newest matching entry and its fill state matter only once lookups
@@ -144,6 +153,10 @@ module atc_tagpipe #(
   reg s3_ahead_set_next;
   reg s3_ahead_line_reg;
   reg s3_ahead_line_next;
+  reg s3_srrip_leader_reg;
+  reg s3_srrip_leader_next;
+  reg s3_brrip_leader_reg;
+  reg s3_brrip_leader_next;
 
   // Effects of the operation that left S3 in the previous cycle
   reg fwd_valid_reg;
@@ -225,6 +238,9 @@ module atc_tagpipe #(
   reg do_bypass;
   reg do_install;
   reg do_init;
+  reg lookup_done;
+  reg insert_brrip;
+  reg draw;
   reg inst_write;
   reg touch;
   reg [WAYS-1:0] touch_way;
@@ -311,6 +327,8 @@ module atc_tagpipe #(
     s3_mask_next = cfg_way_mask[s2_cls_reg*WAYS+:WAYS];
     s3_ahead_set_next = s2_valid_reg & s3_valid_reg & (s3_set == s2_set);
     s3_ahead_line_next = s2_valid_reg & s3_valid_reg & (s3_laddr_reg == s2_laddr_reg);
+    s3_srrip_leader_next = (s2_set[LEADER_W-1:0] == s2_set[SET_W-1:5]);
+    s3_brrip_leader_next = (s2_set[LEADER_W-1:0] == ~s2_set[SET_W-1:5]);
   end
 
   // S3 correction for the operation one ahead
@@ -364,20 +382,23 @@ module atc_tagpipe #(
   atc_repl #(
       .SET_W(SET_W)
   ) u_repl (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_policy     (cfg_policy),
-      .s1_valid       (iss_valid),
-      .s1_set         (s1_laddr[SET_W-1:0]),
-      .s3_cls         (s3_cls_reg),
-      .s3_elig        (elig_ways),
-      .s3_valid_ways  (valid_ways),
-      .s3_victim      (victim),
-      .s3_victim_found(victim_found),
-      .s3_touch       (touch),
-      .s3_touch_way   (touch_way),
-      .s3_insert      (do_alloc | do_full),
-      .s3_init        (do_init)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_policy       (cfg_policy),
+      .s1_valid         (iss_valid),
+      .s1_set           (s1_laddr[SET_W-1:0]),
+      .s3_elig          (elig_ways),
+      .s3_valid_ways    (valid_ways),
+      .s3_pdp_age       (lrn_pdp_age[s3_cls_reg]),
+      .s3_victim        (victim),
+      .s3_victim_found  (victim_found),
+      .s3_lookup        (lookup_done),
+      .s3_touch         (touch),
+      .s3_touch_way     (touch_way),
+      .s3_insert        (do_alloc | do_full),
+      .s3_insert_distant(insert_brrip & ~lrn_brrip_hit[s3_cls_reg]),
+      .s3_pd            (lrn_pd[s3_cls_reg*PD_W+:PD_W]),
+      .s3_init          (do_init)
   );
 
   // Victim and hit details
@@ -462,6 +483,13 @@ module atc_tagpipe #(
     // A merge promotes the way reserved by its MSHR, as a hit would
     touch = do_hit | (do_merge & ~mshr_bypass_c);
     touch_way = do_hit ? hit_ways : merge_onehot;
+
+    // Draws from the class LFSR
+    lookup_done = do_hit | do_alloc | do_full | do_merge | do_bypass;
+    insert_brrip = (cfg_policy == POLICY_BRRIP) |
+        ((cfg_policy == POLICY_DRRIP) &
+         (s3_brrip_leader_reg | (~s3_srrip_leader_reg & lrn_psel_msb[s3_cls_reg])));
+    draw = ((cfg_policy == POLICY_PDP) & lookup_done) | ((do_alloc | do_full) & insert_brrip);
   end
 
   // S3 bus
@@ -471,6 +499,7 @@ module atc_tagpipe #(
   assign s3_laddr = s3_laddr_reg;
   assign s3_idx = s3_idx_reg;
   assign s3_full = s3_full_reg;
+  assign s3_draw = draw;
 
   always @* begin
     s3_kind = s3_valid_reg ? kind : {KIND_W{1'b0}};
@@ -598,6 +627,8 @@ module atc_tagpipe #(
       s3_mask_reg <= {WAYS{1'b0}};
       s3_ahead_set_reg <= 1'b0;
       s3_ahead_line_reg <= 1'b0;
+      s3_srrip_leader_reg <= 1'b0;
+      s3_brrip_leader_reg <= 1'b0;
       fwd_valid_reg <= 1'b0;
       fwd_set_reg <= {SET_W{1'b0}};
       prev_tag_clr_reg <= {WAYS{1'b0}};
@@ -640,6 +671,8 @@ module atc_tagpipe #(
       s3_mask_reg <= s3_mask_next;
       s3_ahead_set_reg <= s3_ahead_set_next;
       s3_ahead_line_reg <= s3_ahead_line_next;
+      s3_srrip_leader_reg <= s3_srrip_leader_next;
+      s3_brrip_leader_reg <= s3_brrip_leader_next;
       fwd_valid_reg <= fwd_valid_next;
       fwd_set_reg <= fwd_set_next;
       prev_tag_clr_reg <= prev_tag_clr_next;

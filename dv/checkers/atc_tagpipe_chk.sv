@@ -5,6 +5,7 @@ module atc_tagpipe_chk #(
 ) (
     input logic        clk,
     input logic        rst_n,
+    input logic [ 2:0] cfg_policy,
     input logic        iss_valid,
     input logic        s2_valid_reg,
     input logic [ 2:0] s2_op_reg,
@@ -29,13 +30,18 @@ module atc_tagpipe_chk #(
     input logic        s3_evict_dirty,
     input logic [38:0] s3_evict_laddr,
     input logic [ 3:0] s3_wbb_idx,
+    input logic        s3_draw,
     input logic [15:0] hit_ways,
     input logic [15:0] pend_c,
     input logic [15:0] s3_mask_reg,
     input logic [15:0] victim,
+    input logic [15:0] elig_ways,
+    input logic [15:0] valid_ways,
     input logic        tag_wr_en,
     input logic        state_wr_en,
-    input logic [63:0] state_row
+    input logic [63:0] state_row,
+    input logic [63:0] repl_row,
+    input logic        pdp_age
 );
 
   // Only part of the shared constants is used here
@@ -52,16 +58,58 @@ module atc_tagpipe_chk #(
     return &seen;
   endfunction
 
+  function automatic logic rrpv_only(input logic [63:0] row);
+    logic upper;
+    upper = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      upper = upper | (|row[w*STATE_W+2+:2]);
+    end
+    return !upper;
+  endfunction
+
+  // Lowest eligible way among those with the largest RRPV
+  function automatic logic rrip_oldest(input logic [63:0] row, input logic [15:0] elig,
+                                       input logic [3:0] way);
+    logic [1:0] top;
+    int first;
+    top   = '0;
+    first = -1;
+    for (int w = 0; w < WAYS; w++) begin
+      if (elig[w] && row[w*STATE_W+:2] > top) top = row[w*STATE_W+:2];
+    end
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (elig[w] && row[w*STATE_W+:2] == top) first = w;
+    end
+    return first == int'(way);
+  endfunction
+
+  function automatic logic all_protected(input logic [63:0] row, input logic [15:0] elig,
+                                         input logic aged);
+    logic ok;
+    ok = 1'b1;
+    for (int w = 0; w < WAYS; w++) begin
+      if (elig[w] && row[w*STATE_W+:STATE_W] <= {3'd0, aged}) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
   logic lookup;
+  logic completed;
   logic takes_mshr;
   logic takes_wbb;
   logic victim_kind;
+  logic policy_rrip;
+  logic policy_brrip_draws;
 
   assign lookup = s3_valid && (s3_op == OP_READ || s3_op == OP_WRITE);
   assign takes_mshr = s3_valid &&
       (s3_kind == KIND_ALLOC || (s3_kind == KIND_BYPASS && s3_op == OP_READ));
   assign takes_wbb = s3_valid && (s3_evict_dirty || (s3_kind == KIND_BYPASS && s3_op == OP_WRITE));
   assign victim_kind = s3_valid && (s3_kind == KIND_ALLOC || s3_kind == KIND_FULL_WRITE);
+  assign completed = lookup && s3_kind != KIND_RETURN;
+  assign policy_rrip = cfg_policy == POLICY_SRRIP || cfg_policy == POLICY_BRRIP ||
+      cfg_policy == POLICY_DRRIP;
+  assign policy_brrip_draws = cfg_policy == POLICY_BRRIP || cfg_policy == POLICY_DRRIP;
 
   // Pipeline timing
   a_s3_follows_issue :
@@ -85,11 +133,11 @@ module atc_tagpipe_chk #(
   a_s3_zero_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       !s3_valid |-> {s3_op, s3_cls, s3_laddr, s3_idx, s3_full, s3_kind, s3_way, s3_mshr,
-                     s3_evict, s3_evict_dirty, s3_evict_laddr, s3_wbb_idx} == '0);
+                     s3_evict, s3_evict_dirty, s3_evict_laddr, s3_wbb_idx, s3_draw} == '0);
 
   a_s3_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {s3_valid, pipe_idle, tag_wr_en, state_wr_en}
+      {s3_valid, s3_draw, pipe_idle, tag_wr_en, state_wr_en}
   ));
 
   a_s3_fields_known :
@@ -151,15 +199,81 @@ module atc_tagpipe_chk #(
       s3_evict |-> s3_evict_laddr[SET_W-1:0] == s3_laddr[SET_W-1:0] &&
                    s3_evict_laddr != s3_laddr);
 
-  // Returned and bypassed operations leave the rows alone
+  // Returned operations leave the rows alone. A bypass writes no tag, and
+  // only PDP ageing writes its state row.
   a_no_write_when_returned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_valid && (s3_kind == KIND_RETURN || s3_kind == KIND_BYPASS) |->
-          !tag_wr_en && !state_wr_en);
+      s3_valid && s3_kind == KIND_RETURN |-> !tag_wr_en && !state_wr_en);
 
-  // LRU ranks stay a permutation of the set
+  a_no_write_when_bypassed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_kind == KIND_BYPASS |->
+          !tag_wr_en && (!state_wr_en || cfg_policy == POLICY_PDP));
+
+  // Only PDP bypasses a lookup that has an eligible way
+  a_bypass_without_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_kind == KIND_BYPASS && cfg_policy != POLICY_PDP |-> elig_ways == '0);
+
+  a_bypass_all_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_kind == KIND_BYPASS |-> (elig_ways & ~valid_ways) == '0);
+
+  a_victim_invalid_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      victim_kind && (elig_ways & ~valid_ways) != '0 |-> !valid_ways[s3_way]);
+
+  // Draws
+  a_draw_completed :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_draw |-> completed);
+
+  a_draw_policy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_draw |-> policy_brrip_draws || cfg_policy == POLICY_PDP);
+
+  a_draw_every_pdp_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_policy == POLICY_PDP |-> s3_draw == completed);
+
+  a_draw_rrip_insertion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      policy_brrip_draws && s3_draw |-> victim_kind);
+
+  a_draw_every_brrip_insertion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_policy == POLICY_BRRIP && victim_kind |-> s3_draw);
+
+  // State rows
   a_state_permutation :
-  assert property (@(posedge clk) disable iff (!rst_n) state_wr_en |-> ranks_distinct(state_row));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_wr_en && cfg_policy == POLICY_LRU |-> ranks_distinct(
+      state_row
+  ));
+
+  a_state_rrpv :
+  assert property (@(posedge clk) disable iff (!rst_n) state_wr_en && policy_rrip |-> rrpv_only(
+      state_row
+  ));
+
+  // Victims against the row they were chosen from
+  a_rrip_victim_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      policy_rrip && victim_kind && (elig_ways & ~valid_ways) == '0 |->
+          rrip_oldest(
+      repl_row, elig_ways, s3_way
+  ));
+
+  a_pdp_victim_unprotected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_policy == POLICY_PDP && victim_kind && (elig_ways & ~valid_ways) == '0 |->
+          repl_row[s3_way*STATE_W+:STATE_W] <= {3'd0, pdp_age});
+
+  a_pdp_bypass_protected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_policy == POLICY_PDP && s3_valid && s3_kind == KIND_BYPASS |->
+          all_protected(
+      repl_row, elig_ways, pdp_age
+  ));
 
 endmodule
 
@@ -168,5 +282,7 @@ bind atc_tagpipe atc_tagpipe_chk #(
 ) u_chk (
     .*,
     .state_wr_en(u_repl.state_wr_en),
-    .state_row  (u_repl.row_new)
+    .state_row  (u_repl.row_new),
+    .repl_row   (u_repl.row_c),
+    .pdp_age    (u_repl.s3_pdp_age)
 );

@@ -10,9 +10,13 @@ module tb_atc_tagpipe #(
 
   localparam TAG_W = LADDR_W - SET_W;
   localparam SETS = 1 << SET_W;
-  localparam POOL_SETS = 4;
+  localparam POOL_SETS = 6;
   localparam POOL_TAGS = 24;
   localparam TB_CLASSES = 6;
+  localparam PD_W = 7;
+  localparam LEADER_W = SET_W - 5;
+  localparam PSEL_HALF = 512;
+  localparam PSEL_MAX = 1023;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -50,6 +54,10 @@ module tb_atc_tagpipe #(
   logic [     CLASSES-1:0] wbb_alloc_ok;
   logic [             1:0] s3_inst_resp;
   logic                    s3_inst_dirty;
+  logic [     CLASSES-1:0] lrn_psel_msb;
+  logic [     CLASSES-1:0] lrn_brrip_hit;
+  logic [     CLASSES-1:0] lrn_pdp_age;
+  logic [CLASSES*PD_W-1:0] lrn_pd;
   logic                    s3_valid;
   logic [        OP_W-1:0] s3_op;
   logic [       CLS_W-1:0] s3_cls;
@@ -63,6 +71,7 @@ module tb_atc_tagpipe #(
   logic                    s3_evict_dirty;
   logic [     LADDR_W-1:0] s3_evict_laddr;
   logic [       WBB_W-1:0] s3_wbb_idx;
+  logic                    s3_draw;
   logic                    pipe_idle;
 
   atc_tagpipe #(
@@ -100,6 +109,10 @@ module tb_atc_tagpipe #(
       .wbb_alloc_ok   (wbb_alloc_ok),
       .s3_inst_resp   (s3_inst_resp),
       .s3_inst_dirty  (s3_inst_dirty),
+      .lrn_psel_msb   (lrn_psel_msb),
+      .lrn_brrip_hit  (lrn_brrip_hit),
+      .lrn_pdp_age    (lrn_pdp_age),
+      .lrn_pd         (lrn_pd),
       .s3_valid       (s3_valid),
       .s3_op          (s3_op),
       .s3_cls         (s3_cls),
@@ -113,6 +126,7 @@ module tb_atc_tagpipe #(
       .s3_evict_dirty (s3_evict_dirty),
       .s3_evict_laddr (s3_evict_laddr),
       .s3_wbb_idx     (s3_wbb_idx),
+      .s3_draw        (s3_draw),
       .pipe_idle      (pipe_idle)
   );
 
@@ -135,13 +149,24 @@ module tb_atc_tagpipe #(
     bit evict_dirty;
     logic [LADDR_W-1:0] evict_laddr;
     logic [WBB_W-1:0] wbb_idx;
+    bit draw;
   } outcome_t;
 
-  // Reference tags and LRU ranks
+  // Reference tags and replacement state (LRU rank, RRPV or RPD)
   logic [TAG_W-1:0] ref_tag[SETS][WAYS];
   bit ref_valid[SETS][WAYS];
   bit ref_dirty[SETS][WAYS];
-  int ref_rank[SETS][WAYS];
+  int ref_state[SETS][WAYS];
+
+  // State of the set being looked up, kept only if the lookup completes
+  int work[WAYS];
+
+  // Learned values of every class, as the learning unit keeps them
+  int policy;
+  int epsilon;
+  int psel[CLASSES];
+  logic [15:0] lfsr[CLASSES];
+  int pd[CLASSES];
 
   // MSHR file and write-back buffer as seen by the pipeline
   bit mshr_busy[MSHRS];
@@ -198,8 +223,19 @@ module tb_atc_tagpipe #(
   int bypass_reads = 0;
   int bypass_writes = 0;
   int failed_installs = 0;
-  int lru_victims = 0;
+  int policy_victims = 0;
   int resets_done = 0;
+  int aged_victims = 0;
+  int draws = 0;
+  int brrip_wins = 0;
+  int insert_srrip_leader = 0;
+  int insert_brrip_leader = 0;
+  int insert_follow_srrip = 0;
+  int insert_follow_brrip = 0;
+  int pdp_ageing_draws = 0;
+  int pdp_idle_draws = 0;
+  int protected_bypasses = 0;
+  int protected_hits = 0;
 
   int seed;
   int num_ops;
@@ -207,14 +243,82 @@ module tb_atc_tagpipe #(
   bit steady_env = 1'b0;
   logic [KIND_W-1:0] directed_expect[$];
 
-  // Reference model
-  function automatic void ref_promote(int set, int way);
-    int old_rank;
-    old_rank = ref_rank[set][way];
-    for (int w = 0; w < WAYS; w++) begin
-      if (ref_rank[set][w] < old_rank) ref_rank[set][w]++;
+  // Learning unit
+  function automatic logic [15:0] lfsr_step(logic [15:0] r);
+    return {r[14:0], r[15] ^ r[13] ^ r[12] ^ r[10]};
+  endfunction
+
+  function automatic bit brrip_draw_wins(int cls);
+    logic [15:0] r;
+    r = lfsr_step(lfsr[cls]);
+    return (r & ((16'd1 << (4 + epsilon)) - 16'd1)) == 16'd0;
+  endfunction
+
+  function automatic bit pdp_draw_ages(int cls);
+    logic [15:0] r;
+    r = lfsr_step(lfsr[cls]);
+    return pd[cls] <= 16 || int'(r[7:0]) < 4096 / pd[cls];
+  endfunction
+
+  function automatic void learn_reset();
+    for (int c = 0; c < CLASSES; c++) begin
+      psel[c] = PSEL_HALF;
+      lfsr[c] = 16'hACE1 ^ 16'(c);
+      pd[c]   = 16;
     end
-    ref_rank[set][way] = 0;
+  endfunction
+
+  function automatic int random_pd();
+    if ($urandom_range(1) == 0) return $urandom_range(16, 1);
+    return $urandom_range(64, 17);
+  endfunction
+
+  function automatic bit srrip_leader(int set);
+    return (set % (1 << LEADER_W)) == (set >> 5);
+  endfunction
+
+  function automatic bit brrip_leader(int set);
+    return (set % (1 << LEADER_W)) == ((1 << LEADER_W) - 1 - (set >> 5));
+  endfunction
+
+  function automatic bit inserts_brrip(int set, int cls);
+    if (policy == POLICY_BRRIP) return 1'b1;
+    if (policy != POLICY_DRRIP) return 1'b0;
+    if (brrip_leader(set)) return 1'b1;
+    if (srrip_leader(set)) return 1'b0;
+    return psel[cls] >= PSEL_HALF;
+  endfunction
+
+  function automatic bit policy_rrip();
+    return policy == POLICY_SRRIP || policy == POLICY_BRRIP || policy == POLICY_DRRIP;
+  endfunction
+
+  function automatic int pd_steps(int cls);
+    return (pd[cls] > 15) ? 15 : pd[cls];
+  endfunction
+
+  // Reference model
+  function automatic void work_promote(int way);
+    int old_rank;
+    old_rank = work[way];
+    for (int w = 0; w < WAYS; w++) begin
+      if (work[w] < old_rank) work[w]++;
+    end
+    work[way] = 0;
+  endfunction
+
+  // Hit, or merge into a reserved way
+  function automatic void work_touch(int way, int cls);
+    if (policy == POLICY_PDP) work[way] = pd_steps(cls);
+    else if (policy_rrip()) work[way] = 0;
+    else work_promote(way);
+  endfunction
+
+  // Allocation or full write
+  function automatic void work_insert(int way, int cls, bit distant);
+    if (policy == POLICY_PDP) work[way] = pd_steps(cls);
+    else if (policy_rrip()) work[way] = distant ? 3 : 2;
+    else work_promote(way);
   endfunction
 
   function automatic void ref_init_set(int set);
@@ -222,7 +326,9 @@ module tb_atc_tagpipe #(
       ref_valid[set][w] = 1'b0;
       ref_dirty[set][w] = 1'b0;
       ref_tag[set][w]   = '0;
-      ref_rank[set][w]  = w;
+      if (policy == POLICY_PDP) ref_state[set][w] = 0;
+      else if (policy_rrip()) ref_state[set][w] = 3;
+      else ref_state[set][w] = w;
     end
   endfunction
 
@@ -236,16 +342,40 @@ module tb_atc_tagpipe #(
     return pend;
   endfunction
 
-  // Invalid eligible ways first, lowest index, then the largest rank
-  function automatic int ref_victim(int set, logic [WAYS-1:0] elig, output bit by_rank);
+  // Invalid eligible ways first, lowest index, then the policy on the work
+  // copy of the state. RRIP ages the work copy here. PDP gives -1 when every
+  // eligible way is protected.
+  function automatic int ref_victim(int set, logic [WAYS-1:0] elig, output bit by_policy,
+                                    output int aged_by);
     int best = -1;
-    by_rank = 1'b0;
+    int top = 0;
+    by_policy = 1'b0;
+    aged_by   = 0;
     for (int w = 0; w < WAYS; w++) begin
       if (elig[w] && !ref_valid[set][w]) return w;
     end
-    by_rank = 1'b1;
+    by_policy = 1'b1;
+    if (policy_rrip()) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (elig[w] && work[w] > top) top = work[w];
+      end
+      aged_by = 3 - top;
+      for (int w = 0; w < WAYS; w++) begin
+        if (elig[w]) work[w] += aged_by;
+      end
+      for (int w = 0; w < WAYS; w++) begin
+        if (elig[w] && work[w] == 3) return w;
+      end
+      return -1;
+    end
+    if (policy == POLICY_PDP) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (elig[w] && work[w] == 0) return w;
+      end
+      return -1;
+    end
     for (int w = 0; w < WAYS; w++) begin
-      if (elig[w] && (best < 0 || ref_rank[set][w] > ref_rank[set][best])) best = w;
+      if (elig[w] && (best < 0 || work[w] > work[best])) best = w;
     end
     return best;
   endfunction
@@ -262,14 +392,20 @@ module tb_atc_tagpipe #(
     bit mshr_ok;
     bit wbb_ok;
     int victim;
-    bit by_rank;
+    bit by_policy;
+    int aged_by;
     bit victim_dirty;
     bit take;
+    bit pdp_ages;
+    bit brrip;
+    bit draw_wins;
+    int cls;
 
     out = '{default: '0};
     upd = '{default: '0};
     set = int'(op.laddr[SET_W-1:0]);
     tag = op.laddr[LADDR_W-1:SET_W];
+    cls = int'(op.cls);
     mshr_ok = mshr_free_valid && mshr_alloc_ok[op.cls];
     wbb_ok = wbb_free_valid && wbb_alloc_ok[op.cls];
 
@@ -288,12 +424,25 @@ module tb_atc_tagpipe #(
           if (wbb_busy[e] && wbb_line[e] == op.laddr) wbb_hit = 1'b1;
         end
         elig = class_mask[op.cls] & ~ref_pending(set);
+        for (int w = 0; w < WAYS; w++) work[w] = ref_state[set][w];
+
+        // PDP draws on every completed lookup and ages before the lookup acts
+        pdp_ages = 1'b0;
+        if (policy == POLICY_PDP) begin
+          pdp_ages = pdp_draw_ages(cls);
+          if (pdp_ages) begin
+            for (int w = 0; w < WAYS; w++) begin
+              if (elig[w] && work[w] > 0) work[w]--;
+            end
+          end
+        end
 
         if (hit_way >= 0) begin
           out.kind = KIND_HIT;
           out.way  = hit_way[WAY_W-1:0];
           if (op.op == OP_WRITE) ref_dirty[set][hit_way] = 1'b1;
-          ref_promote(set, hit_way);
+          if (policy == POLICY_PDP && work[hit_way] > 0) protected_hits++;
+          work_touch(hit_way, cls);
         end else if (mshr_hit >= 0) begin
           if (mshr_bypass[mshr_hit] && op.op == OP_WRITE) begin
             out.kind = KIND_RETURN;
@@ -302,7 +451,7 @@ module tb_atc_tagpipe #(
             out.mshr = mshr_hit[MSHR_W-1:0];
             if (!mshr_bypass[mshr_hit]) begin
               out.way = mshr_way[mshr_hit][WAY_W-1:0];
-              ref_promote(set, mshr_way[mshr_hit]);
+              work_touch(mshr_way[mshr_hit], cls);
             end
             if (op.op == OP_WRITE) begin
               upd.mshr_merge_dirty = 1'b1;
@@ -311,60 +460,94 @@ module tb_atc_tagpipe #(
           end
         end else if (wbb_hit) begin
           out.kind = KIND_RETURN;
-        end else if (elig == '0) begin
-          if (op.op == OP_READ && mshr_ok) begin
-            out.kind = KIND_BYPASS;
-            out.mshr = mshr_free_idx;
-            upd.mshr_alloc = 1'b1;
-            upd.mshr_alloc_bypass = 1'b1;
-            upd.mshr_idx = mshr_free_idx;
-            upd.mshr_line = op.laddr;
-          end else if (op.op == OP_WRITE && wbb_ok) begin
-            out.kind = KIND_BYPASS;
-            out.wbb_idx = wbb_free_idx;
-            upd.wbb_alloc = 1'b1;
-            upd.wbb_idx = wbb_free_idx;
-            upd.wbb_line = op.laddr;
-          end else begin
-            out.kind = KIND_RETURN;
-          end
         end else begin
-          victim = ref_victim(set, elig, by_rank);
-          victim_dirty = ref_valid[set][victim] && ref_dirty[set][victim];
-          if (op.op == OP_WRITE && op.full) begin
-            take = !victim_dirty || wbb_ok;
-            out.kind = take ? KIND_FULL_WRITE : KIND_RETURN;
-          end else begin
-            take = mshr_ok && (!victim_dirty || wbb_ok);
-            out.kind = take ? KIND_ALLOC : KIND_RETURN;
-          end
-          if (take) begin
-            out.way = victim[WAY_W-1:0];
-            out.evict = ref_valid[set][victim];
-            out.evict_dirty = victim_dirty;
-            if (out.evict) out.evict_laddr = {ref_tag[set][victim], op.laddr[SET_W-1:0]};
-            if (victim_dirty) begin
-              out.wbb_idx   = wbb_free_idx;
-              upd.wbb_alloc = 1'b1;
-              upd.wbb_idx   = wbb_free_idx;
-              upd.wbb_line  = out.evict_laddr;
-            end
-            if (by_rank) lru_victims++;
-            if (out.kind == KIND_ALLOC) begin
+          victim = (elig == '0) ? -1 : ref_victim(set, elig, by_policy, aged_by);
+          if (victim < 0) begin
+            if (op.op == OP_READ && mshr_ok) begin
+              out.kind = KIND_BYPASS;
               out.mshr = mshr_free_idx;
-              ref_valid[set][victim] = 1'b0;
-              ref_dirty[set][victim] = 1'b0;
               upd.mshr_alloc = 1'b1;
-              upd.mshr_alloc_dirty = (op.op == OP_WRITE);
+              upd.mshr_alloc_bypass = 1'b1;
               upd.mshr_idx = mshr_free_idx;
               upd.mshr_line = op.laddr;
-              upd.mshr_way = victim;
+            end else if (op.op == OP_WRITE && wbb_ok) begin
+              out.kind = KIND_BYPASS;
+              out.wbb_idx = wbb_free_idx;
+              upd.wbb_alloc = 1'b1;
+              upd.wbb_idx = wbb_free_idx;
+              upd.wbb_line = op.laddr;
             end else begin
-              ref_tag[set][victim]   = tag;
-              ref_valid[set][victim] = 1'b1;
-              ref_dirty[set][victim] = 1'b1;
+              out.kind = KIND_RETURN;
             end
-            ref_promote(set, victim);
+            if (out.kind == KIND_BYPASS && elig != '0) protected_bypasses++;
+          end else begin
+            victim_dirty = ref_valid[set][victim] && ref_dirty[set][victim];
+            if (op.op == OP_WRITE && op.full) begin
+              take = !victim_dirty || wbb_ok;
+              out.kind = take ? KIND_FULL_WRITE : KIND_RETURN;
+            end else begin
+              take = mshr_ok && (!victim_dirty || wbb_ok);
+              out.kind = take ? KIND_ALLOC : KIND_RETURN;
+            end
+            if (take) begin
+              out.way = victim[WAY_W-1:0];
+              out.evict = ref_valid[set][victim];
+              out.evict_dirty = victim_dirty;
+              if (out.evict) out.evict_laddr = {ref_tag[set][victim], op.laddr[SET_W-1:0]};
+              if (victim_dirty) begin
+                out.wbb_idx   = wbb_free_idx;
+                upd.wbb_alloc = 1'b1;
+                upd.wbb_idx   = wbb_free_idx;
+                upd.wbb_line  = out.evict_laddr;
+              end
+              if (by_policy) policy_victims++;
+              if (aged_by > 0) aged_victims++;
+              if (out.kind == KIND_ALLOC) begin
+                out.mshr = mshr_free_idx;
+                ref_valid[set][victim] = 1'b0;
+                ref_dirty[set][victim] = 1'b0;
+                upd.mshr_alloc = 1'b1;
+                upd.mshr_alloc_dirty = (op.op == OP_WRITE);
+                upd.mshr_idx = mshr_free_idx;
+                upd.mshr_line = op.laddr;
+                upd.mshr_way = victim;
+              end else begin
+                ref_tag[set][victim]   = tag;
+                ref_valid[set][victim] = 1'b1;
+                ref_dirty[set][victim] = 1'b1;
+              end
+
+              // BRRIP insertion draws, and a winning draw inserts at 2
+              brrip = inserts_brrip(set, cls);
+              draw_wins = brrip && brrip_draw_wins(cls);
+              out.draw = brrip;
+              if (draw_wins) brrip_wins++;
+              if (policy == POLICY_DRRIP) begin
+                if (srrip_leader(set)) insert_srrip_leader++;
+                else if (brrip_leader(set)) insert_brrip_leader++;
+                else if (brrip) insert_follow_brrip++;
+                else insert_follow_srrip++;
+              end
+              work_insert(victim, cls, brrip && !draw_wins);
+            end
+          end
+        end
+
+        // A completed lookup keeps its state, its draw and its PSEL step
+        if (out.kind != KIND_RETURN) begin
+          for (int w = 0; w < WAYS; w++) ref_state[set][w] = work[w];
+          if (policy == POLICY_PDP) begin
+            out.draw = 1'b1;
+            if (pdp_ages) pdp_ageing_draws++;
+            else pdp_idle_draws++;
+          end
+          if (out.draw) begin
+            lfsr[cls] = lfsr_step(lfsr[cls]);
+            draws++;
+          end
+          if (policy == POLICY_DRRIP && out.kind != KIND_HIT) begin
+            if (srrip_leader(set) && psel[cls] < PSEL_MAX) psel[cls]++;
+            if (brrip_leader(set) && psel[cls] > 0) psel[cls]--;
           end
         end
       end
@@ -539,6 +722,14 @@ module tb_atc_tagpipe #(
     inst_lk_bypass = mshr_bypass[iss_idx[MSHR_W-1:0]];
     s3_inst_resp   = mshr_resp[s3_idx[MSHR_W-1:0]];
     s3_inst_dirty  = mshr_dirty[s3_idx[MSHR_W-1:0]];
+
+    // Learned values look one draw ahead
+    for (int c = 0; c < CLASSES; c++) begin
+      lrn_psel_msb[c] = psel[c] >= PSEL_HALF;
+      lrn_brrip_hit[c] = brrip_draw_wins(c);
+      lrn_pdp_age[c] = pdp_draw_ages(c);
+      lrn_pd[c*PD_W+:PD_W] = PD_W'(pd[c]);
+    end
   endfunction
 
   // Stimulus
@@ -672,12 +863,15 @@ module tb_atc_tagpipe #(
     end
     if (s3_kind !== exp.kind || s3_way !== exp.way || s3_mshr !== exp.mshr ||
         s3_evict !== exp.evict || s3_evict_dirty !== exp.evict_dirty ||
-        s3_evict_laddr !== exp.evict_laddr || s3_wbb_idx !== exp.wbb_idx) begin
-      $display("op %0d cls %0d line %h: got kind %0d way %0d mshr %0d evict %0b/%0b %h wbb %0d",
-               pipe_s3.op, pipe_s3.cls, pipe_s3.laddr, s3_kind, s3_way, s3_mshr, s3_evict,
-               s3_evict_dirty, s3_evict_laddr, s3_wbb_idx);
-      $display("  expected kind %0d way %0d mshr %0d evict %0b/%0b %h wbb %0d", exp.kind, exp.way,
-               exp.mshr, exp.evict, exp.evict_dirty, exp.evict_laddr, exp.wbb_idx);
+        s3_evict_laddr !== exp.evict_laddr || s3_wbb_idx !== exp.wbb_idx ||
+        s3_draw !== exp.draw) begin
+      $display(
+          "op %0d cls %0d line %h: got kind %0d way %0d mshr %0d evict %0b/%0b %h wbb %0d draw %0b",
+          pipe_s3.op, pipe_s3.cls, pipe_s3.laddr, s3_kind, s3_way, s3_mshr, s3_evict,
+          s3_evict_dirty, s3_evict_laddr, s3_wbb_idx, s3_draw);
+      $display("  expected kind %0d way %0d mshr %0d evict %0b/%0b %h wbb %0d draw %0b", exp.kind,
+               exp.way, exp.mshr, exp.evict, exp.evict_dirty, exp.evict_laddr, exp.wbb_idx,
+               exp.draw);
       $error("S3 outcome differs from the reference");
       errors++;
     end
@@ -720,6 +914,7 @@ module tb_atc_tagpipe #(
     else last_issued = '{default: '0};
     apply_update();
     run_timers();
+    if (!steady_env && $urandom_range(199) == 0) pd[$urandom_range(TB_CLASSES-1)] = random_pd();
     drive_issue(op);
     drive_env();
     #3;
@@ -773,11 +968,30 @@ module tb_atc_tagpipe #(
     end
   endfunction
 
-  // Known corner cases on one set, with every resource free. An install in
-  // the plan names its line, and the MSHR is looked up when it issues.
-  task automatic directed_cases();
+  // Run the planned operations. An install in the plan names its line, and
+  // the MSHR is looked up when it issues.
+  task automatic run_plan();
     op_t op;
     int  m;
+    while (plan_ops.size() > 0) begin
+      op = plan_ops.pop_front();
+      if (op.valid) directed_expect.push_back(plan_kinds[0]);
+      void'(plan_kinds.pop_front());
+      if (op.valid && op.op == OP_INSTALL) begin
+        m = mshr_of(op.laddr);
+        op.idx = IDX_W'(m);
+        mshr_inst_issued[m] = 1'b1;
+      end
+      cycle(op);
+    end
+    if (directed_expect.size() != 0) begin
+      $error("directed cases left %0d outcomes unchecked", directed_expect.size());
+      errors++;
+    end
+  endtask
+
+  // Known corner cases on one set, with every resource free
+  task automatic directed_cases();
     steady_env = 1'b1;
 
     // Only eligible way pending, then a merge, then a hit right after the install
@@ -797,23 +1011,65 @@ module tb_atc_tagpipe #(
     plan(OP_READ, 4'd1, WAYS + 2, 1'b0, KIND_ALLOC);
     plan(OP_READ, 4'd0, 3, 1'b0, KIND_RETURN);
     plan_idle(3);
+    run_plan();
+    steady_env = 1'b0;
+  endtask
 
-    while (plan_ops.size() > 0) begin
-      op = plan_ops.pop_front();
-      if (op.valid) directed_expect.push_back(plan_kinds[0]);
-      void'(plan_kinds.pop_front());
-      if (op.valid && op.op == OP_INSTALL) begin
-        m = mshr_of(op.laddr);
-        op.idx = IDX_W'(m);
-        mshr_inst_issued[m] = 1'b1;
+  // PDP on class 5 (way 0 only): a protected line makes the next miss bypass
+  // and still hits, and a distance of 1 leaves it unprotected one access later
+  task automatic directed_pdp();
+    steady_env = 1'b1;
+    pd[5] = 16;
+    plan_idle(2);
+    plan(OP_READ, 4'd5, 0, 1'b0, KIND_ALLOC);
+    plan_idle(3);
+    plan(OP_INSTALL, 4'd5, 0, 1'b0, KIND_INSTALL);
+    plan(OP_READ, 4'd5, 1, 1'b0, KIND_BYPASS);
+    plan(OP_WRITE, 4'd5, 2, 1'b0, KIND_BYPASS);
+    plan(OP_READ, 4'd5, 0, 1'b0, KIND_HIT);
+    plan_idle(3);
+    run_plan();
+
+    pd[5] = 1;
+    plan(OP_READ, 4'd5, 0, 1'b0, KIND_HIT);
+    plan(OP_READ, 4'd5, 3, 1'b0, KIND_ALLOC);
+    plan_idle(3);
+    run_plan();
+    steady_env = 1'b0;
+  endtask
+
+  function automatic bit env_busy();
+    for (int m = 0; m < MSHRS; m++) if (mshr_busy[m]) return 1'b1;
+    for (int e = 0; e < WBB_ENTRIES; e++) if (wbb_busy[e]) return 1'b1;
+    return pipe_s1.valid || pipe_s2.valid || pipe_s3.valid;
+  endfunction
+
+  // Quiesce before a policy change: install every MSHR and let the
+  // write-back buffer empty
+  task automatic drain();
+    op_t op;
+    int  guard;
+    guard = 0;
+    while (env_busy() && guard < 5000) begin
+      op = '{default: '0};
+      for (int m = 0; m < MSHRS; m++) begin
+        if (!op.valid && mshr_busy[m] && mshr_in_cam[m] && !mshr_inst_issued[m] &&
+            mshr_ready_timer[m] == 0) begin
+          mshr_inst_issued[m] = 1'b1;
+          op.valid = 1'b1;
+          op.op = OP_INSTALL;
+          op.cls = pick_class();
+          op.laddr = mshr_line[m];
+          op.idx = IDX_W'(m);
+        end
       end
       cycle(op);
+      guard++;
     end
-    if (directed_expect.size() != 0) begin
-      $error("directed cases left %0d outcomes unchecked", directed_expect.size());
+    if (env_busy()) begin
+      $error("slice did not quiesce");
       errors++;
     end
-    steady_env = 1'b0;
   endtask
 
   task automatic idle_cycles(int n);
@@ -840,6 +1096,7 @@ module tb_atc_tagpipe #(
     prev_s3 = op;
     last_issued = op;
     clear_env();
+    learn_reset();
     release_reset = 1'b1;
     resets_done++;
     init_sets();
@@ -861,9 +1118,9 @@ module tb_atc_tagpipe #(
           $error("set %0d way %0d tag entry differs from the reference", set, w);
           errors++;
         end
-        if (int'(state_row[w*STATE_W+:STATE_W]) != ref_rank[set][w]) begin
-          $error("set %0d way %0d rank %0d, expected %0d", set, w, state_row[w*STATE_W+:STATE_W],
-                 ref_rank[set][w]);
+        if (int'(state_row[w*STATE_W+:STATE_W]) != ref_state[set][w]) begin
+          $error("set %0d way %0d state %0d, expected %0d", set, w, state_row[w*STATE_W+:STATE_W],
+                 ref_state[set][w]);
           errors++;
         end
       end
@@ -878,9 +1135,111 @@ module tb_atc_tagpipe #(
     end
   endtask
 
+  function automatic void clear_counts();
+    foreach (kind_count[k]) kind_count[k] = 0;
+    same_set_pairs = 0;
+    install_then_lookup = 0;
+    alloc_then_same_line = 0;
+    dirty_evictions = 0;
+    clean_evictions = 0;
+    bypass_reads = 0;
+    bypass_writes = 0;
+    failed_installs = 0;
+    policy_victims = 0;
+    resets_done = 0;
+    aged_victims = 0;
+    draws = 0;
+    brrip_wins = 0;
+    insert_srrip_leader = 0;
+    insert_brrip_leader = 0;
+    insert_follow_srrip = 0;
+    insert_follow_brrip = 0;
+    pdp_ageing_draws = 0;
+    pdp_idle_draws = 0;
+    protected_bypasses = 0;
+    protected_hits = 0;
+  endfunction
+
+  function automatic string policy_name(int code);
+    case (code)
+      POLICY_LRU: return "LRU";
+      POLICY_SRRIP: return "SRRIP";
+      POLICY_BRRIP: return "BRRIP";
+      POLICY_DRRIP: return "DRRIP";
+      default: return "PDP";
+    endcase
+  endfunction
+
+  task automatic report_policy();
+    $display("%s, EPSILON %0d:", policy_name(policy), epsilon);
+    require("hits", kind_count[KIND_HIT], 100);
+    require("allocations", kind_count[KIND_ALLOC], 100);
+    require("merges", kind_count[KIND_MERGE], 50);
+    require("full writes", kind_count[KIND_FULL_WRITE], 50);
+    require("bypassed reads", bypass_reads, 20);
+    require("bypassed writes", bypass_writes, 20);
+    require("returns", kind_count[KIND_RETURN], 50);
+    require("installs", kind_count[KIND_INSTALL], 100);
+    require("failed installs", failed_installs, 10);
+    require("clean evictions", clean_evictions, 50);
+    require("dirty evictions", dirty_evictions, 50);
+    require("victims by policy", policy_victims, 100);
+    require("same set back to back", same_set_pairs, 1000);
+    require("install then same line", install_then_lookup, 50);
+    require("merge right after same line", alloc_then_same_line, 20);
+    require("resets in traffic", resets_done, 1);
+    case (policy)
+      POLICY_LRU, POLICY_SRRIP: begin
+      end
+      POLICY_BRRIP: begin
+        require("draws", draws, 500);
+        require("winning draws", brrip_wins, 5);
+      end
+      POLICY_DRRIP: begin
+        require("draws", draws, 200);
+        require("winning draws", brrip_wins, 5);
+        require("insertions in SRRIP leaders", insert_srrip_leader, 100);
+        require("insertions in BRRIP leaders", insert_brrip_leader, 100);
+        require("follower insertions as SRRIP", insert_follow_srrip, 50);
+        require("follower insertions as BRRIP", insert_follow_brrip, 50);
+      end
+      default: begin
+        require("draws", draws, 1000);
+        require("draws that age", pdp_ageing_draws, 500);
+        require("draws that do not age", pdp_idle_draws, 100);
+        require("bypasses of protected ways", protected_bypasses, 50);
+        require("hits on protected lines", protected_hits, 100);
+      end
+    endcase
+    if (policy_rrip()) require("victims after ageing", aged_victims, 100);
+  endtask
+
+  // One policy from its state reset: quiesce, switch, init rows, directed
+  // cases, then random traffic with a reset half way
+  task automatic run_policy(int code);
+    drain();
+    policy = code;
+    cfg_policy = code[POLICY_W-1:0];
+    epsilon = $urandom_range(3);
+    learn_reset();
+    clear_counts();
+    init_sets();
+    idle_cycles(3);
+    check_rams();
+    if (policy == POLICY_PDP) directed_pdp();
+    else directed_cases();
+    for (int n = 0; n < num_ops; n++) begin
+      if (n == num_ops / 2) reset_pipeline();
+      cycle(next_random_op());
+    end
+    idle_cycles(3);
+    check_rams();
+    report_policy();
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("ops=%d", num_ops)) num_ops = 40000;
+    if (!$value$plusargs("ops=%d", num_ops)) num_ops = 24000;
     void'($urandom(seed));
 
     // Way masks: full, low half, high half, interleaved, none, one way
@@ -892,12 +1251,18 @@ module tb_atc_tagpipe #(
     class_mask[5] = 16'h0001;
     for (int c = TB_CLASSES; c < CLASSES; c++) class_mask[c] = 16'($urandom);
     for (int c = 0; c < CLASSES; c++) cfg_way_mask[c*WAYS+:WAYS] = class_mask[c];
-    cfg_policy  = POLICY_LRU;
+    policy = POLICY_LRU;
+    cfg_policy = POLICY_LRU;
+    epsilon = 1;
+    learn_reset();
 
+    // Both set edges, two followers, and two leaders of each DRRIP kind
     set_pool[0] = 0;
     set_pool[1] = 1;
     set_pool[2] = SETS - 1;
-    set_pool[3] = SETS / 2 + 5;
+    set_pool[3] = SETS / 2 + 4;
+    set_pool[4] = 31;
+    set_pool[5] = SETS - 32;
     for (int s = 0; s < POOL_SETS; s++) begin
       for (int t = 0; t < POOL_TAGS; t++) begin
         tag_pool[s][t] = TAG_W'({$urandom, $urandom});
@@ -918,33 +1283,15 @@ module tb_atc_tagpipe #(
 
     repeat (4) @(negedge clk);
     release_reset = 1'b1;
-    init_sets();
-    directed_cases();
+    $display("tb_atc_tagpipe SET_W=%0d seed=%0d", SET_W, seed);
+    run_policy(POLICY_LRU);
+    run_policy(POLICY_SRRIP);
+    run_policy(POLICY_BRRIP);
+    run_policy(POLICY_DRRIP);
+    run_policy(POLICY_PDP);
+    run_policy(POLICY_LRU);
 
-    for (int n = 0; n < num_ops; n++) begin
-      if (n == num_ops / 2) reset_pipeline();
-      cycle(next_random_op());
-    end
-    idle_cycles(3);
-    check_rams();
-
-    $display("tb_atc_tagpipe SET_W=%0d seed=%0d: %0d operations checked", SET_W, seed, checked);
-    require("hits", kind_count[KIND_HIT], 100);
-    require("allocations", kind_count[KIND_ALLOC], 100);
-    require("merges", kind_count[KIND_MERGE], 50);
-    require("full writes", kind_count[KIND_FULL_WRITE], 50);
-    require("bypassed reads", bypass_reads, 20);
-    require("bypassed writes", bypass_writes, 20);
-    require("returns", kind_count[KIND_RETURN], 50);
-    require("installs", kind_count[KIND_INSTALL], 100);
-    require("failed installs", failed_installs, 10);
-    require("clean evictions", clean_evictions, 50);
-    require("dirty evictions", dirty_evictions, 50);
-    require("victims by rank", lru_victims, 100);
-    require("same set back to back", same_set_pairs, 1000);
-    require("install then same line", install_then_lookup, 50);
-    require("merge right after same line", alloc_then_same_line, 20);
-    require("resets in traffic", resets_done, 1);
+    $display("%0d operations checked", checked);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
