@@ -11,7 +11,7 @@ CHK_F := dv/checkers.f
 TB_F := dv/tb.f
 TEST_LIST := dv/tests/list.txt
 KNOWN := doc/known_issues.rst
-EVENT_LIST := dv/tests/list_event.txt
+EVENT_LIST := $(TEST_LIST)
 
 # Set counts of the shipped builds: full size and the 128 KiB layout build
 BUILDS := 10 7
