@@ -441,7 +441,14 @@ Signal                Meaning
 ``s3_evict``          The allocation or full write replaced a valid line
 ``s3_evict_dirty``    That line was dirty and is written back
 ``s3_evict_laddr``    The replaced line
+``s3_inst_resp``      With kind 6, the fill's response: OKAY makes the line
+                      valid in ``s3_way``, any other leaves the reserved way
+                      invalid
 ====================  ==========================================================
+
+Every fetch ends with an install (kind 6), also a fetch without a way after a
+bypass, which changes no way, and a fetch that failed, which frees its
+reserved way. Maintenance and init rows are kind 7.
 
 Performance
 -----------

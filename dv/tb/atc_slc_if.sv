@@ -117,4 +117,5 @@ interface atc_slc_if (
   logic         s3_evict;
   logic         s3_evict_dirty;
   logic [ 38:0] s3_evict_laddr;
+  logic [  1:0] s3_inst_resp;
 endinterface

@@ -975,7 +975,7 @@ package atc_tb_pkg;
              ));
       if (sb != null)
         sb.lookup(cycle, event_now.op, event_now.cls, event_now.laddr, event_now.kind,
-                  event_now.way, event_now.evict, event_now.evict_laddr);
+                  event_now.way, event_now.evict, event_now.evict_laddr, vif.s3_inst_resp);
       if (event_now.kind == LOOKUP_WAIT) trace_waits++;
       if (event_now.kind == LOOKUP_INSTALL) trace_installs++;
       if ((event_now.op == TRACE_READ || event_now.op == TRACE_WRITE) &&

@@ -121,6 +121,7 @@ module tb_slc #(
   assign bus.s3_evict = dut.s3_evict;
   assign bus.s3_evict_dirty = dut.s3_evict_dirty;
   assign bus.s3_evict_laddr = dut.s3_evict_laddr;
+  assign bus.s3_inst_resp = dut.s3_inst_resp;
 
   atc_env   env;
   atc_tests tests;
