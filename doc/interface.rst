@@ -406,6 +406,10 @@ Notes on the registers:
 * ``WAY_MASK`` may be zero: every miss of that class then bypasses. A new
   mask applies to lookups that complete more than 8 cycles after the APB
   write; lookups in between may use either mask.
+* While ``CTRL.QUIESCE`` is set the upstream port accepts no new request
+  (ARREADY and AWREADY stay low); the W beats of writes already accepted
+  are still taken, requests already accepted complete, and ``STATUS.IDLE``
+  rises once the slice is empty.
 * ``CTRL.POLICY`` is 0 LRU, 1 SRRIP, 2 BRRIP, 3 DRRIP, 4 PDP. It may only
   change while ``CTRL.QUIESCE`` is set and ``STATUS.IDLE`` reads 1; any other
   write of a new value is refused with PSLVERR, as are values above 4 and

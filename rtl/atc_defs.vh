@@ -62,6 +62,7 @@ localparam [OP_W-1:0] OP_WRITE = 3'd1;
 localparam [OP_W-1:0] OP_INSTALL = 3'd2;
 localparam [OP_W-1:0] OP_MAINT = 3'd3;
 localparam [OP_W-1:0] OP_INIT = 3'd4;
+localparam [OP_W-1:0] OP_STATE = 3'd5;
 
 // AXI responses
 localparam [1:0] RESP_OKAY = 2'b00;

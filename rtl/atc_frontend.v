@@ -295,7 +295,9 @@ module atc_frontend #(
   assign wq_head_idx  = wq_idx_reg[wq_rd_ptr_reg];
   assign wq_head_err  = wq_err_reg[wq_rd_ptr_reg];
   assign wq_head_last = !wq_head_err || (beat_count_reg == wq_len_reg[wq_rd_ptr_reg]);
-  assign s_axi_wready = rst_n && accept_en && (wq_count_reg != {WQ_CNT_W{1'b0}});
+  // W beats of writes already accepted are taken while new requests are
+  // refused, so a quiesced slice can drain
+  assign s_axi_wready = rst_n && (wq_count_reg != {WQ_CNT_W{1'b0}});
   assign w_fire       = s_axi_wvalid && s_axi_wready;
   assign w_store      = w_fire && !wq_head_err;
   assign wq_pop       = w_fire && wq_head_last;

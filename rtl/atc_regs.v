@@ -35,6 +35,9 @@ module atc_regs #(
     output wire [ 95:0] cfg_mshr_max,
     output wire [  4:0] cfg_wb_cap,
     output wire [  1:0] cfg_epsilon,
+    output wire [  3:0] cfg_pdp_cover,
+    output wire [ 15:0] cfg_pdp_epoch,
+    output wire         lrn_clear,
 
     // Error injection
     output wire       inject_single,
@@ -120,6 +123,7 @@ module atc_regs #(
   // Fields that are only stored
   localparam [REG_W-1:0] PDP_CFG_MASK = 32'hFFFF_000F;
   localparam [REG_W-1:0] PDP_CFG_RESET = 32'h1000_000E;
+  localparam [15:0] EPOCH_MIN = 16'd1024;
   localparam [REG_W-1:0] MAINT_CMD_MASK = 32'h8000_0013;
   localparam [REG_W-1:0] MAINT_SETWAY_MASK = 32'h000F_FFFF;
   localparam [REG_W-1:0] MAINT_ADDR_LO_MASK = 32'hFFFF_FFC0;
@@ -237,6 +241,14 @@ module atc_regs #(
 
   // Init sweep
   reg                             sweep_on_reg;
+  reg                             ready_reg;
+  reg     [             OP_W-1:0] sweep_op_reg;
+  reg     [             OP_W-1:0] sweep_op_next;
+  reg                             lrn_clear_reg;
+  reg                             lrn_clear_next;
+  wire                            sweep_busy;
+  wire                            status_state_reset;
+  wire                            policy_change;
   reg     [              SET_W:0] init_issue_reg;
   reg     [              SET_W:0] init_issue_next;
   reg     [              SET_W:0] init_done_reg;
@@ -249,7 +261,9 @@ module atc_regs #(
   integer                         k;
 
   // Status
-  assign status_ready = init_done_reg[SET_W];
+  assign status_ready = ready_reg;
+  assign sweep_busy = ~init_done_reg[SET_W];
+  assign status_state_reset = sweep_busy & (sweep_op_reg == OP_STATE);
   assign status_idle = front_idle & pipe_idle & mshr_idle & wbb_idle;
 
   // Address decode
@@ -274,7 +288,7 @@ module atc_regs #(
           read_data[POLICY_W-1:0] = policy_reg;
           read_data[QUIESCE_BIT]  = quiesce_reg;
         end
-        ADDR_STATUS: read_data[1:0] = {status_idle, status_ready};
+        ADDR_STATUS: read_data[2:0] = {status_state_reset, status_idle, status_ready};
         ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;
         ADDR_IRQ_MASK: read_data[IRQ_W-1:0] = irq_mask_reg;
         ADDR_EPSILON: read_data[EPS_W-1:0] = epsilon_reg;
@@ -334,9 +348,10 @@ module atc_regs #(
       {{(SUM_W - QUOTA_W) {1'b0}}, reserve_reg[paddr_cls*QUOTA_W+:QUOTA_W]} +
       {{(SUM_W - QUOTA_W) {1'b0}}, new_reserve};
 
-  // Only LRU is implemented. A policy change also needs quiesce and idle.
-  assign ctrl_refused = (new_policy != POLICY_LRU) |
-      ((new_policy != policy_reg) & ~(quiesce_reg & status_idle));
+  // A policy change needs quiesce and idle, and starts a state reset
+  assign ctrl_refused = (new_policy > POLICY_PDP) |
+      ((new_policy != policy_reg) & ~(quiesce_reg & status_idle & ~sweep_busy));
+  assign policy_change = write_commit & (s_apb_paddr == ADDR_CTRL) & (new_policy != policy_reg);
   assign wb_cap_refused = (new_wb_cap == {CAP_W{1'b0}}) | (new_wb_cap > WB_CAP_LIMIT);
   assign quota_refused = (new_max == {QUOTA_W{1'b0}}) | (new_reserve > new_max) |
       (reserve_sum_new > RESERVE_LIMIT);
@@ -348,6 +363,7 @@ module atc_regs #(
         ADDR_ID, ADDR_CONFIG, ADDR_STATUS, ADDR_ERR_ADDR_LO: write_ok = 1'b0;
         ADDR_CTRL: write_ok = write_ok & ~ctrl_refused;
         ADDR_WB_CAP: write_ok = write_ok & ~wb_cap_refused;
+        ADDR_PDP_CFG: write_ok = write_ok & (s_apb_pwdata[31:16] >= EPOCH_MIN);
         default: write_ok = write_ok & read_ok;
       endcase
     end else if (page_quota) begin
@@ -460,7 +476,7 @@ module atc_regs #(
   always @* begin
     ev_lookup_next = s3_valid && ((s3_op == OP_READ) || (s3_op == OP_WRITE)) &&
         (s3_kind != KIND_RETURN);
-    ev_init_next = s3_valid && (s3_op == OP_INIT);
+    ev_init_next = s3_valid && (s3_op == sweep_op_reg);
   end
 
   always @* begin
@@ -484,7 +500,7 @@ module atc_regs #(
     end
   end
 
-  // Init sweep
+  // Init sweep after reset, state sweep after a policy change
   always @* begin
     init_issue_next = init_issue_reg;
     if (maint_req_valid && maint_req_ready) begin
@@ -494,14 +510,25 @@ module atc_regs #(
     if (ev_init_reg && !init_done_reg[SET_W]) begin
       init_done_next = init_done_reg + 1'b1;
     end
+    sweep_op_next  = sweep_op_reg;
+    lrn_clear_next = 1'b0;
+    if (policy_change) begin
+      init_issue_next = {(SET_W + 1) {1'b0}};
+      init_done_next  = {(SET_W + 1) {1'b0}};
+      sweep_op_next   = OP_STATE;
+      lrn_clear_next  = 1'b1;
+    end
   end
 
   assign maint_req_valid = sweep_on_reg & ~init_issue_reg[SET_W];
-  assign maint_req_op = OP_INIT;
+  assign maint_req_op = sweep_op_reg;
   assign maint_req_laddr = {{(LADDR_W - SET_W) {1'b0}}, init_issue_reg[SET_W-1:0]};
 
   // Outputs
-  assign accept_en = status_ready & rst_n;
+  assign accept_en = status_ready & ~sweep_busy & ~quiesce_reg & rst_n;
+  assign lrn_clear = lrn_clear_reg;
+  assign cfg_pdp_cover = pdp_cfg_reg[3:0];
+  assign cfg_pdp_epoch = pdp_cfg_reg[31:16];
   assign irq = rst_n & (|(irq_status_reg & irq_mask_reg));
   assign cfg_policy = policy_reg;
   assign cfg_way_mask = way_mask_reg;
@@ -543,6 +570,9 @@ module atc_regs #(
       ev_lookup_reg <= 1'b0;
       ev_init_reg <= 1'b0;
       sweep_on_reg <= 1'b0;
+      ready_reg <= 1'b0;
+      sweep_op_reg <= OP_INIT;
+      lrn_clear_reg <= 1'b0;
       init_issue_reg <= {(SET_W + 1) {1'b0}};
       init_done_reg <= {(SET_W + 1) {1'b0}};
     end else begin
@@ -574,6 +604,9 @@ module atc_regs #(
       ev_init_reg <= ev_init_next;
       sweep_on_reg <= 1'b1;
       init_issue_reg <= init_issue_next;
+      ready_reg <= ready_reg | init_done_reg[SET_W];
+      sweep_op_reg <= sweep_op_next;
+      lrn_clear_reg <= lrn_clear_next;
       init_done_reg <= init_done_next;
     end
   end

@@ -8,6 +8,9 @@ rtl/atc_fe_classq.v
 rtl/atc_fe_arb.v
 rtl/atc_frontend.v
 rtl/atc_repl.v
+rtl/atc_learn_sampler.v
+rtl/atc_learn_hist.v
+rtl/atc_learn.v
 rtl/atc_tagpipe.v
 rtl/atc_mshr_entry.v
 rtl/atc_mshr.v

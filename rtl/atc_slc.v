@@ -131,10 +131,20 @@ module atc_slc #(
   wire [     CLASSES*6-1:0] cfg_mshr_max;
   wire [               4:0] cfg_wb_cap;
   wire [               1:0] cfg_epsilon;
+  wire [               3:0] cfg_pdp_cover;
+  wire [              15:0] cfg_pdp_epoch;
+  wire                      lrn_clear;
   wire                      inject_single;
   wire                      inject_double;
   wire [               2:0] inject_word;
   wire                      inject_done;
+
+  // Learned replacement values
+  wire [       CLASSES-1:0] lrn_psel_msb;
+  wire [       CLASSES-1:0] lrn_brrip_hit;
+  wire [       CLASSES-1:0] lrn_pdp_age;
+  wire [     CLASSES*7-1:0] lrn_pd;
+  wire                      s3_draw;
 
   // Maintenance and init requests into the arbiter
   wire                      maint_req_valid;
@@ -412,7 +422,35 @@ module atc_slc #(
       .s3_evict_dirty (s3_evict_dirty),
       .s3_evict_laddr (s3_evict_laddr),
       .s3_wbb_idx     (s3_wbb_idx),
+      .lrn_psel_msb   (lrn_psel_msb),
+      .lrn_brrip_hit  (lrn_brrip_hit),
+      .lrn_pdp_age    (lrn_pdp_age),
+      .lrn_pd         (lrn_pd),
+      .s3_draw        (s3_draw),
       .pipe_idle      (pipe_idle)
+  );
+
+  // Policy learning
+  atc_learn #(
+      .SET_W(SET_W)
+  ) u_learn (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_policy   (cfg_policy),
+      .cfg_epsilon  (cfg_epsilon),
+      .cfg_pdp_cover(cfg_pdp_cover),
+      .cfg_pdp_epoch(cfg_pdp_epoch),
+      .lrn_clear    (lrn_clear),
+      .s3_valid     (s3_valid),
+      .s3_op        (s3_op),
+      .s3_cls       (s3_cls),
+      .s3_laddr     (s3_laddr),
+      .s3_kind      (s3_kind),
+      .s3_draw      (s3_draw),
+      .lrn_psel_msb (lrn_psel_msb),
+      .lrn_brrip_hit(lrn_brrip_hit),
+      .lrn_pdp_age  (lrn_pdp_age),
+      .lrn_pd       (lrn_pd)
   );
 
   // MSHR file
@@ -709,6 +747,9 @@ module atc_slc #(
       .cfg_mshr_max    (cfg_mshr_max),
       .cfg_wb_cap      (cfg_wb_cap),
       .cfg_epsilon     (cfg_epsilon),
+      .cfg_pdp_cover   (cfg_pdp_cover),
+      .cfg_pdp_epoch   (cfg_pdp_epoch),
+      .lrn_clear       (lrn_clear),
       .inject_single   (inject_single),
       .inject_double   (inject_double),
       .inject_word     (inject_word),

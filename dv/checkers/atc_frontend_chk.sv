@@ -126,7 +126,7 @@ module atc_frontend_chk (
   assert property (@(posedge clk) !rst_n |-> !s_axi_arready && !s_axi_awready && !s_axi_wready);
   a_no_ready_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !accept_en |-> !s_axi_arready && !s_axi_awready && !s_axi_wready);
+      !accept_en |-> !s_axi_arready && !s_axi_awready);
 
   // Tracker allocation
   a_rd_not_over :
