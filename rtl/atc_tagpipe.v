@@ -238,6 +238,7 @@ module atc_tagpipe #(
   reg do_bypass;
   reg do_install;
   reg do_init;
+  reg do_state;
   reg lookup_done;
   reg insert_brrip;
   reg draw;
@@ -398,7 +399,7 @@ module atc_tagpipe #(
       .s3_insert        (do_alloc | do_full),
       .s3_insert_distant(insert_brrip & ~lrn_brrip_hit[s3_cls_reg]),
       .s3_pd            (lrn_pd[s3_cls_reg*PD_W+:PD_W]),
-      .s3_init          (do_init)
+      .s3_init          (do_init | do_state)
   );
 
   // Victim and hit details
@@ -478,6 +479,7 @@ module atc_tagpipe #(
     do_bypass = s3_valid_reg & (kind == KIND_BYPASS);
     do_install = s3_valid_reg & (kind == KIND_INSTALL);
     do_init = s3_valid_reg & (s3_op_reg == OP_INIT);
+    do_state = s3_valid_reg & (s3_op_reg == OP_STATE);
     inst_write = do_install & ~s3_inst_bypass_reg & (s3_inst_resp == RESP_OKAY);
 
     // A merge promotes the way reserved by its MSHR, as a hit would
