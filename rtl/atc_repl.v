@@ -54,15 +54,16 @@ module atc_repl #(
     end
   endfunction
 
+  // Each bit checks every lower bit in its own OR tree, to keep the priority
+  // pick shallow
   function [WAYS-1:0] lowest_way;
     input [WAYS-1:0] ways;
     integer k;
-    reg seen;
+    reg [WAYS-1:0] below;
     begin
-      seen = 1'b0;
       for (k = 0; k < WAYS; k = k + 1) begin
-        lowest_way[k] = ways[k] & ~seen;
-        seen = seen | ways[k];
+        below = ({{(WAYS - 1) {1'b0}}, 1'b1} << k) - 1'b1;
+        lowest_way[k] = ways[k] & ~(|(ways & below));
       end
     end
   endfunction
@@ -93,23 +94,18 @@ module atc_repl #(
   reg [WAYS-1:0] s3_rpd1_reg;
   reg [WAYS-1:0] s3_rpd1_next;
 
-  // Row written in the previous cycle, with its level masks
+  // Row written in the previous cycle
   reg fwd_valid_reg;
   reg fwd_valid_next;
   reg [SET_W-1:0] fwd_set_reg;
   reg [SET_W-1:0] fwd_set_next;
   reg [ROW_W-1:0] fwd_row_reg;
   reg [ROW_W-1:0] fwd_row_next;
-  reg [WAYS-1:0] fwd_rrpv3_reg;
-  reg [WAYS-1:0] fwd_rrpv3_next;
-  reg [WAYS-1:0] fwd_rrpv2_reg;
-  reg [WAYS-1:0] fwd_rrpv2_next;
-  reg [WAYS-1:0] fwd_rrpv1_reg;
-  reg [WAYS-1:0] fwd_rrpv1_next;
-  reg [WAYS-1:0] fwd_rpd0_reg;
-  reg [WAYS-1:0] fwd_rpd0_next;
-  reg [WAYS-1:0] fwd_rpd1_reg;
-  reg [WAYS-1:0] fwd_rpd1_next;
+  reg [WAYS-1:0] fwd_rrpv3;
+  reg [WAYS-1:0] fwd_rrpv2;
+  reg [WAYS-1:0] fwd_rrpv1;
+  reg [WAYS-1:0] fwd_rpd0;
+  reg [WAYS-1:0] fwd_rpd1;
   reg [WAYS-1:0] prev_touch_reg;
   reg [WAYS-1:0] prev_touch_next;
   reg prev_init_reg;
@@ -152,12 +148,13 @@ module atc_repl #(
   reg [ROW_W-1:0] init_row;
   reg [RRPV_W-1:0] rrpv_in;
   reg [RRPV_W-1:0] rrpv_insert;
+  reg [STATE_W-1:0] rank_up;
   reg [STATE_W-1:0] rpd_in;
   reg [STATE_W-1:0] rpd_set;
   reg rrip_ageing;
   reg pdp_ageing;
-  reg pick;
-  reg bump;
+  reg [WAYS-1:0] beaten;
+  reg [WAYS-1:0] passed;
   integer i;
   integer j;
 
@@ -201,14 +198,22 @@ module atc_repl #(
   // S3 correction for the operation one ahead
   // For LRU the operation one ahead moved at most one way to the front, which
   // leaves the order of every other pair alone, or it put back the initial
-  // order. The level masks of its row were registered with the row itself.
+  // order. The level masks of its row are decoded while the ahead select
+  // fans out.
   always @* begin
+    for (i = 0; i < WAYS; i = i + 1) begin
+      fwd_rrpv3[i] = (fwd_row_reg[i*STATE_W+:RRPV_W] == 2'd3);
+      fwd_rrpv2[i] = (fwd_row_reg[i*STATE_W+:RRPV_W] == 2'd2);
+      fwd_rrpv1[i] = (fwd_row_reg[i*STATE_W+:RRPV_W] == 2'd1);
+      fwd_rpd0[i]  = (fwd_row_reg[i*STATE_W+:STATE_W] == 4'd0);
+      fwd_rpd1[i]  = (fwd_row_reg[i*STATE_W+:STATE_W] == 4'd1);
+    end
     row_c   = s3_ahead_reg ? fwd_row_reg : s3_row_reg;
-    rrpv3_c = s3_ahead_reg ? fwd_rrpv3_reg : s3_rrpv3_reg;
-    rrpv2_c = s3_ahead_reg ? fwd_rrpv2_reg : s3_rrpv2_reg;
-    rrpv1_c = s3_ahead_reg ? fwd_rrpv1_reg : s3_rrpv1_reg;
-    rpd0_c  = s3_ahead_reg ? fwd_rpd0_reg : s3_rpd0_reg;
-    rpd1_c  = s3_ahead_reg ? fwd_rpd1_reg : s3_rpd1_reg;
+    rrpv3_c = s3_ahead_reg ? fwd_rrpv3 : s3_rrpv3_reg;
+    rrpv2_c = s3_ahead_reg ? fwd_rrpv2 : s3_rrpv2_reg;
+    rrpv1_c = s3_ahead_reg ? fwd_rrpv1 : s3_rrpv1_reg;
+    rpd0_c  = s3_ahead_reg ? fwd_rpd0 : s3_rpd0_reg;
+    rpd1_c  = s3_ahead_reg ? fwd_rpd1 : s3_rpd1_reg;
     older_c = s3_older_reg;
     if (s3_ahead_reg) begin
       for (i = 0; i < WAYS; i = i + 1) begin
@@ -249,13 +254,10 @@ module atc_repl #(
     free_any  = |free_ways;
 
     for (i = 0; i < WAYS; i = i + 1) begin
-      pick = s3_elig[i];
       for (j = 0; j < WAYS; j = j + 1) begin
-        if (j != i) begin
-          pick = pick & (~s3_elig[j] | older_full[i*WAYS+j]);
-        end
+        beaten[j] = (j == i) | ~s3_elig[j] | older_full[i*WAYS+j];
       end
-      lru_pick[i] = pick;
+      lru_pick[i] = s3_elig[i] & (&beaten);
     end
 
     elig3 = s3_elig & rrpv3_c;
@@ -310,14 +312,16 @@ module atc_repl #(
 
     for (j = 0; j < WAYS; j = j + 1) begin
       // LRU rank
-      bump = 1'b0;
       for (i = 0; i < WAYS; i = i + 1) begin
-        bump = bump | (promote_way[i] & older_full[i*WAYS+j]);
+        passed[i] = promote_way[i] & older_full[i*WAYS+j];
       end
+      rank_up = row_c[j*STATE_W+:STATE_W] + 1'b1;
       if (promote_way[j]) begin
         promoted_row[j*STATE_W+:STATE_W] = {STATE_W{1'b0}};
+      end else if (|passed) begin
+        promoted_row[j*STATE_W+:STATE_W] = rank_up;
       end else begin
-        promoted_row[j*STATE_W+:STATE_W] = row_c[j*STATE_W+:STATE_W] + {{(STATE_W - 1) {1'b0}}, bump};
+        promoted_row[j*STATE_W+:STATE_W] = row_c[j*STATE_W+:STATE_W];
       end
 
       // RRPV
@@ -376,13 +380,6 @@ module atc_repl #(
     fwd_valid_next = s3_valid_reg;
     fwd_set_next = s3_set_reg;
     fwd_row_next = row_new;
-    for (i = 0; i < WAYS; i = i + 1) begin
-      fwd_rrpv3_next[i] = (row_new[i*STATE_W+:RRPV_W] == 2'd3);
-      fwd_rrpv2_next[i] = (row_new[i*STATE_W+:RRPV_W] == 2'd2);
-      fwd_rrpv1_next[i] = (row_new[i*STATE_W+:RRPV_W] == 2'd1);
-      fwd_rpd0_next[i]  = (row_new[i*STATE_W+:STATE_W] == 4'd0);
-      fwd_rpd1_next[i]  = (row_new[i*STATE_W+:STATE_W] == 4'd1);
-    end
     prev_touch_next = (s3_valid_reg & ~s3_init & (s3_touch | s3_insert)) ? promote_way : {WAYS{1'b0}};
     prev_init_next = s3_valid_reg & s3_init;
   end
@@ -413,19 +410,14 @@ module atc_repl #(
 
   // Row data and its masks need no reset
   always @(posedge clk) begin
-    s3_row_reg <= s3_row_next;
+    s3_row_reg   <= s3_row_next;
     s3_older_reg <= s3_older_next;
     s3_rrpv3_reg <= s3_rrpv3_next;
     s3_rrpv2_reg <= s3_rrpv2_next;
     s3_rrpv1_reg <= s3_rrpv1_next;
-    s3_rpd0_reg <= s3_rpd0_next;
-    s3_rpd1_reg <= s3_rpd1_next;
-    fwd_row_reg <= fwd_row_next;
-    fwd_rrpv3_reg <= fwd_rrpv3_next;
-    fwd_rrpv2_reg <= fwd_rrpv2_next;
-    fwd_rrpv1_reg <= fwd_rrpv1_next;
-    fwd_rpd0_reg <= fwd_rpd0_next;
-    fwd_rpd1_reg <= fwd_rpd1_next;
+    s3_rpd0_reg  <= s3_rpd0_next;
+    s3_rpd1_reg  <= s3_rpd1_next;
+    fwd_row_reg  <= fwd_row_next;
   end
 
 endmodule

@@ -1015,8 +1015,9 @@ module tb_atc_tagpipe #(
     steady_env = 1'b0;
   endtask
 
-  // PDP on class 5 (way 0 only): a protected line makes the next miss bypass
-  // and still hits, and a distance of 1 leaves it unprotected one access later
+  // PDP on class 5, which owns way 0 only. A protected line makes the next
+  // misses bypass and still hits, and with a distance of 1 it is unprotected
+  // one access later.
   task automatic directed_pdp();
     steady_env = 1'b1;
     pd[5] = 16;
@@ -1044,7 +1045,7 @@ module tb_atc_tagpipe #(
     return pipe_s1.valid || pipe_s2.valid || pipe_s3.valid;
   endfunction
 
-  // Quiesce before a policy change: install every MSHR and let the
+  // Quiesce before a policy change by installing every MSHR and letting the
   // write-back buffer empty
   task automatic drain();
     op_t op;
@@ -1214,8 +1215,8 @@ module tb_atc_tagpipe #(
     if (policy_rrip()) require("victims after ageing", aged_victims, 100);
   endtask
 
-  // One policy from its state reset: quiesce, switch, init rows, directed
-  // cases, then random traffic with a reset half way
+  // One policy from its state reset, with directed cases and then random
+  // traffic with a reset half way
   task automatic run_policy(int code);
     drain();
     policy = code;
