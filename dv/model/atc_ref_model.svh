@@ -14,6 +14,9 @@ class atc_ref_model;
   protected logic [15:0] way_mask[REF_CLASSES];
   protected int policy_id;
   protected atc_ref_policy policy;
+  protected int epsilon;
+  protected int pdp_cover;
+  protected int pdp_epoch;
 
   // memory is what the memory model serves, image is what reads must return
   protected atc_ref_memory memory;
@@ -43,6 +46,9 @@ class atc_ref_model;
       dirty[set] = '0;
       lines[set] = '0;
     end
+    epsilon = 1;
+    pdp_cover = 14;
+    pdp_epoch = 4096;
     policy_id = POLICY_LRU;
     policy = atc_ref_new_policy(policy_id, sets);
     policy.reset();
@@ -64,7 +70,21 @@ class atc_ref_model;
     end
     policy_id = value;
     policy = next;
+    policy.configure(epsilon, pdp_cover, pdp_epoch);
     policy.reset();
+  endfunction
+
+  // EPSILON register, 0 to 3
+  function void set_epsilon(int value);
+    epsilon = value;
+    policy.configure(epsilon, pdp_cover, pdp_epoch);
+  endfunction
+
+  // PDP_CFG fields
+  function void set_pdp_config(int coverage, int epoch);
+    pdp_cover = coverage;
+    pdp_epoch = epoch;
+    policy.configure(epsilon, pdp_cover, pdp_epoch);
   endfunction
 
   function void set_verbose(bit on);
@@ -88,6 +108,7 @@ class atc_ref_model;
     int way = find_way(set, addr[47:9]);
     string problem;
 
+    policy.access(set, way_mask[cls], cls);
     if (way >= 0) begin
       result.kind = 3'(KIND_HIT);
       result.way  = 4'(way);
@@ -101,6 +122,7 @@ class atc_ref_model;
         result.kind = 3'(KIND_BYPASS);
         bypasses[cls]++;
       end else begin
+        logic [15:0] occupied = valid[set];
         result.kind = full ? 3'(KIND_FULL_WRITE) : 3'(KIND_ALLOCATE);
         result.way  = 4'(way);
         if (valid[set][way]) begin
@@ -112,9 +134,10 @@ class atc_ref_model;
         valid[set][way] = 1'b1;
         dirty[set][way] = is_write;
         lines[set][way] = key;
-        policy.insert(set, way, cls);
+        policy.allocate(set, way, way_mask[cls], occupied, cls);
       end
     end
+    policy.complete(set, addr[47:9], cls, result.kind != 3'(KIND_HIT));
 
     problem = policy.check(set);
     if (problem != "") error(problem);
@@ -255,6 +278,24 @@ class atc_ref_model;
 
   function logic [3:0] get_state(int set, int way);
     return policy.get_state(set, way);
+  endfunction
+
+  function int get_policy();
+    return policy_id;
+  endfunction
+
+  // PSEL of a class under DRRIP, -1 otherwise
+  function int psel(int cls);
+    return policy.selector(cls);
+  endfunction
+
+  // PD of a class under PDP, -1 otherwise
+  function int protecting_distance(int cls);
+    return policy.distance(cls);
+  endfunction
+
+  function logic [15:0] lfsr(int cls);
+    return policy.draw_state(cls);
   endfunction
 
   function int unsigned errors();

@@ -27,6 +27,10 @@ package atc_ref_pkg;
 
   // CTRL.POLICY values
   localparam int POLICY_LRU = 0;
+  localparam int POLICY_SRRIP = 1;
+  localparam int POLICY_BRRIP = 2;
+  localparam int POLICY_DRRIP = 3;
+  localparam int POLICY_PDP = 4;
 
   typedef struct packed {
     logic [2:0]  kind;

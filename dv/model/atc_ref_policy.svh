@@ -1,15 +1,28 @@
 // Replacement policies
 
-// Each policy keeps a 4-bit state per way (the LRU rank, later the RRPV or
-// the remaining protecting distance). The model takes an invalid eligible way
+// Each policy keeps a 4-bit state per way (the LRU rank, the RRPV or the
+// remaining protecting distance). The model takes an invalid eligible way
 // itself, so victim() is only asked when every eligible way is valid.
+// victim() never changes the state, because the scoreboard asks it on every
+// lookup. Changes that a lookup makes besides promote and insert go through
+// access(), allocate() and complete().
 virtual class atc_ref_policy;
   protected int sets;
   protected logic [15:0][3:0] state[];
 
+  // EPSILON and PDP_CFG fields
+  protected int epsilon;
+  protected int coverage;
+  protected int epoch;
+
+  // Per-class draw LFSRs
+  protected logic [15:0] lfsr[REF_CLASSES];
+
   function new(int set_count);
     sets  = set_count;
     state = new[sets];
+    configure(1, 14, 4096);
+    reset_draws();
   endfunction
 
   pure virtual function string name();
@@ -31,6 +44,56 @@ virtual class atc_ref_policy;
 
   function logic [3:0] get_state(int set, int way);
     return state[set][way];
+  endfunction
+
+  function void configure(int epsilon_value, int cover_value, int epoch_value);
+    epsilon = epsilon_value;
+    coverage = cover_value;
+    epoch = epoch_value;
+  endfunction
+
+  // Completed read or write lookup, before its hit, allocation or bypass
+  virtual function void access (int set, logic [15:0] eligible, int cls);
+  endfunction
+
+  // Allocation or full write into way; occupied holds the valid and reserved
+  // ways before it
+  virtual function void allocate(int set, int way, logic [15:0] eligible, logic [15:0] occupied,
+                                 int cls);
+    insert(set, way, cls);
+  endfunction
+
+  // Completed read or write lookup, after its action; miss is set for every
+  // outcome counted in MISS
+  virtual function void complete(int set, logic [38:0] laddr, int cls, bit miss);
+  endfunction
+
+  // Learned parameters, -1 where the policy has none
+  virtual function int selector(int cls);
+    return -1;
+  endfunction
+
+  virtual function int distance(int cls);
+    return -1;
+  endfunction
+
+  function logic [15:0] draw_state(int cls);
+    return lfsr[cls];
+  endfunction
+
+  protected function void reset_draws();
+    foreach (lfsr[cls]) lfsr[cls] = 16'hace1 ^ 16'(cls);
+  endfunction
+
+  // One LFSR step, returns the new value
+  protected function logic [15:0] draw(int cls);
+    logic feedback = lfsr[cls][15] ^ lfsr[cls][13] ^ lfsr[cls][12] ^ lfsr[cls][10];
+    lfsr[cls] = {lfsr[cls][14:0], feedback};
+    return lfsr[cls];
+  endfunction
+
+  protected function int set_width();
+    return $clog2(sets);
   endfunction
 endclass
 
@@ -73,11 +136,262 @@ class atc_ref_lru extends atc_ref_policy;
   endfunction
 endclass
 
+// SRRIP, BRRIP and DRRIP with a 2-bit RRPV per way
+class atc_ref_rrip extends atc_ref_policy;
+  localparam int PSEL_MAX = 1023;
+
+  protected int mode;
+  protected int psel [REF_CLASSES];
+
+  function new(int set_count, int policy);
+    super.new(set_count);
+    mode = policy;
+  endfunction
+
+  virtual function string name();
+    case (mode)
+      POLICY_SRRIP: return "SRRIP";
+      POLICY_BRRIP: return "BRRIP";
+      default: return "DRRIP";
+    endcase
+  endfunction
+
+  virtual function void reset();
+    foreach (state[set]) for (int way = 0; way < REF_WAYS; way++) state[set][way] = 4'd3;
+    foreach (psel[cls]) psel[cls] = 512;
+    reset_draws();
+  endfunction
+
+  virtual function void promote(int set, int way, int cls);
+    state[set][way] = 4'd0;
+  endfunction
+
+  virtual function void insert(int set, int way, int cls);
+    state[set][way] = 4'd2;
+    if (uses_brrip(set, cls)) begin
+      logic [15:0] value = draw(cls);
+      if ((int'(value) & ((1 << (4 + epsilon)) - 1)) != 0) state[set][way] = 4'd3;
+    end
+  endfunction
+
+  // After ageing the victim is the lowest eligible way at 3, which is the
+  // lowest eligible way at the largest RRPV before it
+  virtual function int victim(int set, logic [15:0] eligible, int cls);
+    int largest = largest_rrpv(set, eligible);
+    for (int way = 0; way < REF_WAYS; way++)
+    if (eligible[way] && int'(state[set][way]) == largest) return way;
+    return -1;
+  endfunction
+
+  virtual function void allocate(int set, int way, logic [15:0] eligible, logic [15:0] occupied,
+                                 int cls);
+    if ((eligible & ~occupied) == 0) begin
+      logic [3:0] step = 4'(3 - largest_rrpv(set, eligible));
+      for (int other = 0; other < REF_WAYS; other++)
+      if (eligible[other]) state[set][other] = state[set][other] + step;
+    end
+    insert(set, way, cls);
+  endfunction
+
+  virtual function void complete(int set, logic [38:0] laddr, int cls, bit miss);
+    if (mode != POLICY_DRRIP || !miss) return;
+    case (leader(
+        set
+    ))
+      POLICY_SRRIP: if (psel[cls] < PSEL_MAX) psel[cls]++;
+      POLICY_BRRIP: if (psel[cls] > 0) psel[cls]--;
+      default: ;
+    endcase
+  endfunction
+
+  virtual function string check(int set);
+    for (int way = 0; way < REF_WAYS; way++)
+    if (state[set][way] > 3)
+      return $sformatf("RRPV %0d in set %0d way %0d", state[set][way], set, way);
+    return "";
+  endfunction
+
+  virtual function int selector(int cls);
+    return mode == POLICY_DRRIP ? psel[cls] : -1;
+  endfunction
+
+  // POLICY_SRRIP or POLICY_BRRIP for a leader set, -1 for a follower
+  function int leader(int set);
+    int width = set_width() - 5;
+    int low = set & ((1 << width) - 1);
+    int high = set >> 5;
+    if (low == high) return POLICY_SRRIP;
+    if (low == (~high & ((1 << width) - 1))) return POLICY_BRRIP;
+    return -1;
+  endfunction
+
+  protected function bit uses_brrip(int set, int cls);
+    case (mode)
+      POLICY_SRRIP: return 1'b0;
+      POLICY_BRRIP: return 1'b1;
+      default: begin
+        int kind = leader(set);
+        if (kind >= 0) return kind == POLICY_BRRIP;
+        return psel[cls] >= 512;
+      end
+    endcase
+  endfunction
+
+  protected function int largest_rrpv(int set, logic [15:0] eligible);
+    int largest = 0;
+    for (int way = 0; way < REF_WAYS; way++)
+    if (eligible[way] && int'(state[set][way]) > largest) largest = int'(state[set][way]);
+    return largest;
+  endfunction
+endclass
+
+// Protecting distance policy with a reuse-distance sampler
+class atc_ref_pdp extends atc_ref_policy;
+  localparam int BINS = 64;
+  localparam int SAMPLER_LINES = 4;
+  localparam int BIN_MAX = 65535;
+
+  protected int protecting[REF_CLASSES];
+  protected int histogram[REF_CLASSES][BINS];
+  protected int frozen[REF_CLASSES][BINS];
+  protected int epoch_accesses[REF_CLASSES];
+  protected int updates;
+
+  // Sampler, keyed by set and class; entries are kept most recent first
+  protected int sample_count[int];
+  protected logic [38:0] sample_line[int][$];
+  protected int sample_stamp[int][$];
+
+  function new(int set_count);
+    super.new(set_count);
+  endfunction
+
+  virtual function string name();
+    return "PDP";
+  endfunction
+
+  virtual function void reset();
+    foreach (state[set]) state[set] = '0;
+    foreach (protecting[cls]) begin
+      protecting[cls] = 16;
+      epoch_accesses[cls] = 0;
+      for (int bin = 0; bin < BINS; bin++) begin
+        histogram[cls][bin] = 0;
+        frozen[cls][bin] = 0;
+      end
+    end
+    sample_count.delete();
+    sample_line.delete();
+    sample_stamp.delete();
+    updates = 0;
+    reset_draws();
+  endfunction
+
+  // One draw per lookup, then the class's protected ways may lose a step
+  virtual function void access (int set, logic [15:0] eligible, int cls);
+    logic [15:0] value = draw(cls);
+    if (protecting[cls] <= 16 || int'(value[7:0]) < 4096 / protecting[cls])
+      for (int way = 0; way < REF_WAYS; way++)
+      if (eligible[way] && state[set][way] != 0) state[set][way] = state[set][way] - 4'd1;
+  endfunction
+
+  virtual function void promote(int set, int way, int cls);
+    state[set][way] = 4'(protecting[cls] < 15 ? protecting[cls] : 15);
+  endfunction
+
+  virtual function void insert(int set, int way, int cls);
+    promote(set, way, cls);
+  endfunction
+
+  // -1 when every eligible way is protected, so the miss bypasses
+  virtual function int victim(int set, logic [15:0] eligible, int cls);
+    for (int way = 0; way < REF_WAYS; way++) if (eligible[way] && state[set][way] == 0) return way;
+    return -1;
+  endfunction
+
+  virtual function void complete(int set, logic [38:0] laddr, int cls, bit miss);
+    if (sampled(set)) sample (set, laddr, cls);
+  endfunction
+
+  virtual function int distance(int cls);
+    return protecting[cls];
+  endfunction
+
+  // PD changes so far, for tests
+  function int distance_updates();
+    return updates;
+  endfunction
+
+  function int bin_count(int cls, int bin);
+    return histogram[cls][bin];
+  endfunction
+
+  function bit sampled(int set);
+    return (set & ((1 << (set_width() - 5)) - 1)) == 0;
+  endfunction
+
+  protected function void sample (int set, logic [38:0] laddr, int cls);
+    int key = set * REF_CLASSES + cls;
+    int found = -1;
+    if (!sample_count.exists(key)) sample_count[key] = 0;
+    sample_count[key] = (sample_count[key] + 1) % 256;
+    if (sample_line.exists(key))
+      foreach (sample_line[key][index]) if (sample_line[key][index] == laddr) found = index;
+
+    if (found >= 0) begin
+      int gap = (sample_count[key] - sample_stamp[key][found] + 256) % 256;
+      int bin;
+      if (gap == 0) gap = 256;
+      bin = (gap < BINS ? gap : BINS) - 1;
+      if (histogram[cls][bin] < BIN_MAX) histogram[cls][bin]++;
+      sample_line[key].delete(found);
+      sample_stamp[key].delete(found);
+    end else if (sample_line.exists(key) && sample_line[key].size() == SAMPLER_LINES) begin
+      void'(sample_line[key].pop_back());
+      void'(sample_stamp[key].pop_back());
+    end
+    sample_line[key].push_front(laddr);
+    sample_stamp[key].push_front(sample_count[key]);
+
+    epoch_accesses[cls]++;
+    if (epoch_accesses[cls] >= epoch) end_epoch(cls);
+  endfunction
+
+  // The histogram frozen one epoch ago sets the PD, then this one is frozen
+  protected function void end_epoch(int cls);
+    longint total = 0;
+    longint covered = 0;
+    epoch_accesses[cls] = 0;
+    for (int bin = 0; bin < BINS; bin++) total += longint'(frozen[cls][bin]);
+    if (total != 0)
+      for (int bin = 0; bin < BINS; bin++) begin
+        covered += longint'(frozen[cls][bin]);
+        if (16 * covered >= longint'(coverage) * total) begin
+          if (protecting[cls] != bin + 1) updates++;
+          protecting[cls] = bin + 1;
+          break;
+        end
+      end
+    for (int bin = 0; bin < BINS; bin++) begin
+      frozen[cls][bin] = histogram[cls][bin];
+      histogram[cls][bin] = 0;
+    end
+  endfunction
+endclass
+
 function automatic atc_ref_policy atc_ref_new_policy(int policy, int sets);
   case (policy)
     POLICY_LRU: begin
       atc_ref_lru lru = new(sets);
       return lru;
+    end
+    POLICY_SRRIP, POLICY_BRRIP, POLICY_DRRIP: begin
+      atc_ref_rrip rrip = new(sets, policy);
+      return rrip;
+    end
+    POLICY_PDP: begin
+      atc_ref_pdp pdp = new(sets);
+      return pdp;
     end
     default: return null;
   endcase

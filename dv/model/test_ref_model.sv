@@ -253,6 +253,466 @@ module test_ref_model;
     end
   endtask
 
+  // LFSR step written from the polynomial taps (bits 15, 13, 12 and 10)
+  function automatic logic [15:0] next_draw(logic [15:0] value);
+    return {value[14:0], ^(value & 16'hb400)};
+  endfunction
+
+  function automatic logic [15:0] nth_draw(int cls, int count);
+    logic [15:0] value = 16'hace1 ^ 16'(cls);
+    repeat (count) value = next_draw(value);
+    return value;
+  endfunction
+
+  task automatic expect_states(atc_ref_model model, int set, logic [15:0][3:0] expected,
+                               logic [15:0] ways, string what);
+    for (int way = 0; way < 16; way++)
+      if (ways[way])
+        check(model.get_state(set, way) == expected[way], $sformatf(
+              "%s: way %0d state %0d, expected %0d",
+              what,
+              way,
+              model.get_state(
+                  set, way
+              ),
+              expected[way]
+              ));
+  endtask
+
+  // SRRIP insertion, promotion, ageing by one add and the victim at RRPV 3
+  task automatic test_srrip();
+    atc_ref_model model = new(10);
+    ref_lookup_t got;
+    logic [15:0][3:0] expected;
+    int set = 37;
+
+    model.set_policy(POLICY_SRRIP);
+    check(model.get_state(set, 0) == 3 && model.get_state(900, 15) == 3, "SRRIP: reset RRPV 3");
+
+    // Invalid ways first, nothing ages
+    for (int line = 0; line < 16; line++) begin
+      got = model.read(line_addr(10, line + 1, set), 0);
+      same(model, got, expect_lookup(KIND_ALLOCATE, line), $sformatf("SRRIP fill %0d", line));
+    end
+    expected = {16{4'd2}};
+    expect_states(model, set, expected, 16'hffff, "SRRIP after fill");
+
+    got = model.read(line_addr(10, 6, set), 0);
+    same(model, got, expect_lookup(KIND_HIT, 5), "SRRIP hit");
+    check(model.get_state(set, 5) == 0, "SRRIP: hit sets RRPV 0");
+
+    // Largest RRPV 2: one add of 1 ages every way, way 0 is the first at 3
+    got = model.read(line_addr(10, 17, set), 0);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 0, 1, 0, laddr_of(line_addr(10, 1, set))),
+         "SRRIP first victim");
+    expected = {16{4'd3}};
+    expected[0] = 2;
+    expected[5] = 1;
+    expect_states(model, set, expected, 16'hffff, "SRRIP after ageing by 1");
+
+    // Largest RRPV 3: nothing ages
+    got = model.write(line_addr(10, 18, set), 0, '1, '1);
+    same(model, got, expect_lookup(KIND_FULL_WRITE, 1, 1, 0, laddr_of(line_addr(10, 2, set))),
+         "SRRIP full write victim");
+    expected[1] = 2;
+    expect_states(model, set, expected, 16'hffff, "SRRIP without ageing");
+
+    // Only the accessing class's eligible ways age
+    model.set_way_mask(4, 16'h0f00);
+    got = model.read(line_addr(10, 19, set), 4);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 8, 1, 0, laddr_of(line_addr(10, 9, set))),
+         "SRRIP masked victim at 3");
+    void'(model.read(line_addr(10, 9, set), 4));
+    void'(model.read(line_addr(10, 10, set), 4));
+    void'(model.read(line_addr(10, 11, set), 4));
+    expected[8]  = 2;
+    expected[9]  = 2;
+    expected[10] = 2;
+    expected[11] = 2;
+    expect_states(model, set, expected, 16'hffff, "SRRIP masked class fills its ways");
+    got = model.read(line_addr(10, 20, set), 4);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 8, 1, 0, laddr_of(line_addr(10, 19, set))),
+         "SRRIP masked ageing by 1");
+    expected[8]  = 2;
+    expected[9]  = 3;
+    expected[10] = 3;
+    expected[11] = 3;
+    expect_states(model, set, expected, 16'hffff, "SRRIP masked ageing leaves other ways");
+
+    // Largest RRPV 0: one add of 3
+    model.set_way_mask(5, 16'h0003);
+    void'(model.read(line_addr(10, 1, set + 1), 5));
+    void'(model.read(line_addr(10, 2, set + 1), 5));
+    void'(model.read(line_addr(10, 1, set + 1), 5));
+    void'(model.read(line_addr(10, 2, set + 1), 5));
+    check(model.get_state(set + 1, 0) == 0 && model.get_state(set + 1, 1) == 0,
+          "SRRIP: both ways promoted");
+    got = model.read(line_addr(10, 3, set + 1), 5);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 0, 1, 0, laddr_of(line_addr(10, 1, set + 1))),
+         "SRRIP victim after ageing by 3");
+    check(model.get_state(set + 1, 0) == 2 && model.get_state(set + 1, 1) == 3,
+          "SRRIP: states after ageing by 3");
+    check(model.get_state(set + 1, 2) == 3, "SRRIP: way outside the mask untouched");
+    check(model.lfsr(5) == 16'hace4, "SRRIP makes no draw");
+    check(model.psel(5) == -1 && model.protecting_distance(5) == -1, "SRRIP has no PSEL or PD");
+    check(model.errors() == 0, "SRRIP: model errors");
+  endtask
+
+  // BRRIP insertion follows the class's LFSR
+  task automatic test_brrip();
+    atc_ref_model model = new(10);
+    ref_lookup_t got;
+    int draws = 0;
+    int successes[$];
+    int expected_successes[$] = '{154, 208};
+
+    check(next_draw(16'hace1) == 16'h59c3 && next_draw(16'h59c3) == 16'hb387,
+          "LFSR formula: first steps of class 0");
+    model.set_policy(POLICY_BRRIP);
+    check(model.lfsr(0) == 16'hace1 && model.lfsr(3) == 16'hace2, "BRRIP: LFSR seeds");
+
+    // EPSILON 1: low 5 bits zero, on draws 154 and 208 of class 0
+    for (int line = 0; line < 208; line++) begin
+      int set = 100 + line / 16;
+      int way = line % 16;
+      got = model.read(line_addr(10, 1 + way, set), 0);
+      draws++;
+      same(model, got, expect_lookup(KIND_ALLOCATE, way), $sformatf("BRRIP insertion %0d", draws));
+      check(model.lfsr(0) == nth_draw(0, draws), $sformatf("BRRIP: LFSR after draw %0d", draws));
+      if (model.get_state(set, way) == 2) successes.push_back(draws);
+      else check(model.get_state(set, way) == 3, $sformatf("BRRIP: RRPV after draw %0d", draws));
+      if (draws == 1) check(model.lfsr(0) == 16'h59c3, "BRRIP: first draw of class 0");
+    end
+    check(successes == expected_successes, $sformatf(
+          "BRRIP: RRPV 2 on draws %p, expected %p", successes, expected_successes));
+
+    // A hit makes no draw
+    got = model.read(line_addr(10, 1, 100), 0);
+    same(model, got, expect_lookup(KIND_HIT, 0), "BRRIP hit");
+    check(model.get_state(100, 0) == 0 && model.lfsr(0) == nth_draw(0, 208), "BRRIP: hit");
+
+    // EPSILON 0 with class 3: low 4 bits zero on draws 10, 50 and 130
+    model.set_epsilon(0);
+    successes.delete();
+    expected_successes = '{10, 50, 130};
+    for (int line = 0; line < 130; line++) begin
+      int set = 300 + line / 16;
+      int way = line % 16;
+      got = model.read(line_addr(10, 1 + way, set), 3);
+      if (model.get_state(set, way) == 2) successes.push_back(line + 1);
+    end
+    check(successes == expected_successes, $sformatf(
+          "BRRIP EPSILON 0: RRPV 2 on draws %p, expected %p", successes, expected_successes));
+    check(model.lfsr(0) == nth_draw(0, 208), "BRRIP: class 0 LFSR untouched by class 3");
+
+    // A full set ages by one add and the victim is at 3
+    got = model.read(line_addr(10, 40, 100), 0);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 1, 1, 0, laddr_of(line_addr(10, 2, 100))),
+         "BRRIP victim");
+    check(model.errors() == 0, "BRRIP: model errors");
+  endtask
+
+  // Leader sets and PSEL
+  task automatic test_drrip();
+    atc_ref_model model = new(10);
+    atc_ref_rrip full = new(1024, POLICY_DRRIP);
+    atc_ref_rrip reduced = new(128, POLICY_DRRIP);
+    ref_lookup_t got;
+    int counts[4];
+    int tag = 1;
+    logic [15:0] previous;
+
+    // 32 leaders of each kind at both sizes
+    foreach (counts[kind]) counts[kind] = 0;
+    for (int set = 0; set < 1024; set++) counts[full.leader(set)+1]++;
+    check(counts[POLICY_SRRIP+1] == 32 && counts[POLICY_BRRIP+1] == 32, $sformatf(
+          "DRRIP: %0d SRRIP and %0d BRRIP leaders in 1024 sets",
+          counts[POLICY_SRRIP+1],
+          counts[POLICY_BRRIP+1]
+          ));
+    foreach (counts[kind]) counts[kind] = 0;
+    for (int set = 0; set < 128; set++) counts[reduced.leader(set)+1]++;
+    check(counts[POLICY_SRRIP+1] == 32 && counts[POLICY_BRRIP+1] == 32, "DRRIP: 128-set leaders");
+    check(full.leader(0) == POLICY_SRRIP && full.leader(33) == POLICY_SRRIP && full.leader(31
+          ) == POLICY_BRRIP && full.leader(992) == POLICY_BRRIP && full.leader(5) == -1,
+          "DRRIP: leader sets at full size");
+    check(reduced.leader(33) == POLICY_SRRIP && reduced.leader(3) == POLICY_BRRIP && reduced.leader(
+          96) == POLICY_BRRIP && reduced.leader(5) == -1, "DRRIP: leader sets at 128 sets");
+
+    model.set_policy(POLICY_DRRIP);
+    check(model.psel(2) == 512, "DRRIP: PSEL after reset");
+
+    // PSEL 512: a follower inserts as BRRIP and draws
+    previous = model.lfsr(2);
+    got = model.read(line_addr(10, tag++, 5), 2);
+    check(model.lfsr(2) == next_draw(previous) && model.get_state(5, 0) == ((model.lfsr(2
+          ) & 16'h1f) == 0 ? 2 : 3), "DRRIP: follower inserts as BRRIP");
+    check(model.psel(2) == 512, "DRRIP: follower miss leaves PSEL");
+
+    // SRRIP leader: no draw, RRPV 2, PSEL up
+    previous = model.lfsr(2);
+    got = model.read(line_addr(10, tag, 33), 2);
+    check(model.get_state(33, 0) == 2 && model.lfsr(2) == previous && model.psel(2) == 513,
+          "DRRIP: SRRIP leader miss");
+    got = model.read(line_addr(10, tag++, 33), 2);
+    same(model, got, expect_lookup(KIND_HIT, 0), "DRRIP leader hit");
+    check(model.psel(2) == 513, "DRRIP: a hit leaves PSEL");
+
+    // BRRIP leader: draws, PSEL down
+    repeat (2) begin
+      previous = model.lfsr(2);
+      got = model.read(line_addr(10, tag++, 31), 2);
+      check(model.lfsr(2) == next_draw(previous), "DRRIP: BRRIP leader draws");
+    end
+    check(model.psel(2) == 511 && model.psel(3) == 512,
+          "DRRIP: PSEL after two BRRIP leader misses");
+
+    // PSEL below 512: followers insert as SRRIP without a draw
+    previous = model.lfsr(2);
+    got = model.read(line_addr(10, tag++, 5), 2);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 1), "DRRIP follower as SRRIP");
+    check(model.get_state(5, 1) == 2 && model.lfsr(2) == previous, "DRRIP: follower as SRRIP");
+
+    // Another class still follows BRRIP
+    previous = model.lfsr(3);
+    got = model.read(line_addr(10, tag++, 5), 3);
+    check(model.lfsr(3) == next_draw(previous), "DRRIP: PSEL is per class");
+
+    // A bypass in a leader is a miss and moves PSEL
+    model.set_way_mask(2, 16'h0000);
+    got = model.read(line_addr(10, tag++, 33), 2);
+    same(model, got, expect_lookup(KIND_BYPASS, 0), "DRRIP leader bypass");
+    check(model.psel(2) == 512, "DRRIP: bypass in an SRRIP leader counts");
+    model.set_way_mask(2, 16'hffff);
+
+    // Saturation at both ends
+    model.set_way_mask(6, 16'h0001);
+    for (int miss = 0; miss < 600; miss++) void'(model.read(line_addr(10, tag++, 0), 6));
+    check(model.psel(6) == 1023, $sformatf("DRRIP: PSEL %0d after 600 SRRIP misses", model.psel(6)
+          ));
+    for (int miss = 0; miss < 1100; miss++) void'(model.read(line_addr(10, tag++, 992), 6));
+    check(model.psel(6) == 0, $sformatf("DRRIP: PSEL %0d after 1100 BRRIP misses", model.psel(6)));
+    check(model.errors() == 0, "DRRIP: model errors");
+  endtask
+
+  // Protection, ageing on every access and bypass when all ways are protected
+  task automatic test_pdp();
+    atc_ref_model model = new(7);
+    ref_lookup_t got;
+    logic [15:0][3:0] expected;
+    int set = 2;
+
+    model.set_policy(POLICY_PDP);
+    model.set_way_mask(1, 16'h000f);
+    model.set_way_mask(2, 16'h00f0);
+    check(model.protecting_distance(1) == 16 && model.get_state(set, 0) == 0,
+          "PDP: PD 16 and RPD 0 after reset");
+
+    // PD 16 ages on every access: RPD 15 minus the accesses since
+    for (int line = 0; line < 4; line++) begin
+      got = model.read(line_addr(7, line + 1, set), 1);
+      same(model, got, expect_lookup(KIND_ALLOCATE, line), $sformatf("PDP fill %0d", line));
+    end
+    expected = '0;
+    expected[3:0] = {4'd15, 4'd14, 4'd13, 4'd12};
+    expect_states(model, set, expected, 16'hffff, "PDP after four fills");
+
+    // Accesses 5 to 15 find every eligible way protected
+    for (int access = 5; access <= 15; access ++) begin
+      got = model.read(line_addr(7, 100 + access, set), 1);
+      same(model, got, expect_lookup(KIND_BYPASS, 0), $sformatf("PDP bypass on access %0d", access
+           ));
+    end
+    check(model.get_state(set, 0) == 1, "PDP: way 0 one step from unprotected");
+
+    // Access 16 ages way 0 to 0 and takes it
+    got = model.read(line_addr(7, 116, set), 1);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 0, 1, 0, laddr_of(line_addr(7, 1, set))),
+         "PDP victim once unprotected");
+    expected[3:0] = {4'd3, 4'd2, 4'd1, 4'd15};
+    expect_states(model, set, expected, 16'hffff, "PDP after access 16");
+
+    // A hit ages first, then sets its own way
+    got = model.read(line_addr(7, 2, set), 1);
+    same(model, got, expect_lookup(KIND_HIT, 1), "PDP hit");
+    expected[3:0] = {4'd2, 4'd1, 4'd15, 4'd14};
+    expect_states(model, set, expected, 16'hffff, "PDP after a hit");
+
+    // Another class ages only its own ways, and its hit protects the way
+    got = model.read(line_addr(7, 200, set), 2);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 4), "PDP other class");
+    got = model.read(line_addr(7, 3, set), 2);
+    same(model, got, expect_lookup(KIND_HIT, 2), "PDP hit by another class");
+    expected[4]   = 14;
+    expected[3:0] = {4'd2, 4'd15, 4'd15, 4'd14};
+    expect_states(model, set, expected, 16'hffff, "PDP after the other class");
+
+    // A draw on every access, bypasses included
+    check(model.lfsr(1) == nth_draw(1, 17) && model.lfsr(2) == nth_draw(2, 2),
+          "PDP: one draw per access");
+    model.set_way_mask(9, 16'h0000);
+    got = model.read(line_addr(7, 1, set), 9);
+    same(model, got, expect_lookup(KIND_BYPASS, 0), "PDP zero mask");
+    check(model.lfsr(9) == nth_draw(9, 1), "PDP: zero-mask access draws");
+    check(model.bypass_count(1) == 11 && model.miss_count(1) == 16 && model.hit_count(1
+          ) == 1 && model.evict_count(1) == 1, "PDP counters");
+    check(model.errors() == 0, "PDP: model errors");
+  endtask
+
+  // Sampler, epochs and the point where a learned PD applies
+  task automatic test_pdp_learning();
+    atc_ref_model model = new(7);
+    ref_lookup_t got;
+    int cls = 3;
+    int sampled = 0;
+    logic [47:0] lines[9];
+    int pattern_position = 0;
+
+    foreach (lines[index]) lines[index] = line_addr(7, index + 1, 0);
+    model.set_policy(POLICY_PDP);
+    model.set_pdp_config(14, 1024);
+    model.set_way_mask(cls, 16'h000f);
+
+    // Epochs 0 and 1 alternate two lines, every reuse at distance 2. The PD
+    // of epoch 0 applies right after the last access of epoch 1.
+    while (sampled < 2048) begin
+      got = model.read(lines[sampled%2], cls);
+      sampled++;
+      if (sampled == 2047)
+        check(model.protecting_distance(cls) == 16, "PDP: PD 16 before the end of epoch 1");
+    end
+    check(model.protecting_distance(cls) == 2, $sformatf(
+          "PDP: PD %0d after epoch 1, expected 2", model.protecting_distance(cls)));
+
+    // Access 2048 (line 1 in way 1) was promoted with PD 16, access 2049
+    // with PD 2
+    check(model.get_state(0, 1) == 15 && model.get_state(0, 0) == 14, "PDP: access 2048");
+    got = model.read(lines[0], cls);
+    same(model, got, expect_lookup(KIND_HIT, 0), "PDP access 2049");
+    check(model.get_state(0, 0) == 2 && model.get_state(0, 1) == 14, "PDP: access 2049 uses PD 2");
+    got = model.read(lines[1], cls);
+    check(model.get_state(0, 0) == 1 && model.get_state(0, 1) == 2, "PDP: access 2050");
+    got = model.read(lines[2], cls);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 2), "PDP access 2051");
+    got = model.read(lines[3], cls);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 3), "PDP access 2052");
+    got = model.read(lines[4], cls);
+    same(model, got, expect_lookup(KIND_ALLOCATE, 0, 1, 0, laddr_of(lines[0])), "PDP access 2053");
+    sampled += 5;
+
+    // Each of four lines seven times in a row: 6 of every 7 reuses at
+    // distance 1, the rest at 22, so 14/16 is first covered at 22. Epoch 2
+    // starts with 2 reuses at distance 2 and keeps the PD at 2 for epoch 3.
+    while (sampled < 4096) begin
+      got = model.read(lines[pattern_position/7], cls);
+      pattern_position = (pattern_position + 1) % 28;
+      sampled++;
+      if (sampled == 3072) check(model.protecting_distance(cls) == 2, "PDP: PD 2 after epoch 2");
+    end
+    check(model.protecting_distance(cls) == 22, $sformatf(
+          "PDP: PD %0d after epoch 3, expected 22", model.protecting_distance(cls)));
+
+    // PD 22 ages when the low byte of the draw is below 4096 / 22 = 186.
+    // Set 1 is not sampled. Way 0 is protected again every tenth access.
+    for (int access = 0; access < 3000; access ++) begin
+      logic [15:0] draw = next_draw(model.lfsr(cls));
+      logic [ 3:0] rpd = model.get_state(1, 0);
+      logic [ 3:0] expected_rpd = rpd;
+      if (access % 10 == 0) begin
+        got = model.read(line_addr(7, 1, 1), cls);
+        check(model.get_state(1, 0) == 15, "PDP: RPD capped at 15");
+        continue;
+      end
+      if (rpd != 0 && draw[7:0] < 8'd186) expected_rpd = rpd - 1;
+      got = model.read(line_addr(7, 2, 1), cls);
+      check(model.get_state(1, 0) == expected_rpd, $sformatf(
+            "PDP: RPD %0d after draw %04h, expected %0d", model.get_state(1, 0), draw, expected_rpd
+            ));
+    end
+
+    // Five new lines in turn never stay in the four sampler entries, so
+    // epoch 4 has no reuses and epoch 5 ends with the PD of epoch 3 kept
+    pattern_position = 0;
+    while (sampled < 6144) begin
+      got = model.read(lines[4+pattern_position], cls);
+      pattern_position = (pattern_position + 1) % 5;
+      sampled++;
+      if (sampled == 5120) check(model.protecting_distance(cls) == 22, "PDP: PD 22 after epoch 4");
+    end
+    check(model.protecting_distance(cls) == 22, $sformatf(
+          "PDP: PD %0d after an epoch without reuses, expected 22", model.protecting_distance(cls)
+          ));
+    check(model.protecting_distance(0) == 16, "PDP: other classes keep PD 16");
+
+    // A policy change resets the learned state
+    model.set_policy(POLICY_PDP);
+    check(model.protecting_distance(cls) == 16 && model.lfsr(cls) == (16'hace1 ^ 16'(cls)),
+          "PDP: state reset");
+    check(model.errors() == 0, "PDP learning: model errors");
+  endtask
+
+  // Sampler entries and reuse distances, on the policy object alone
+  task automatic test_pdp_sampler();
+    atc_ref_pdp pdp = new(128);
+    int cls = 5;
+    logic [38:0] a = 39'h100;
+    logic [38:0] b = 39'h200;
+    logic [38:0] c = 39'h300;
+    logic [38:0] d = 39'h400;
+    logic [38:0] e = 39'h500;
+
+    pdp.configure(1, 14, 4096);
+    pdp.reset();
+    check(pdp.sampled(0) && pdp.sampled(124) && !pdp.sampled(2) && !pdp.sampled(127),
+          "sampler: sampled sets at 128 sets");
+
+    // Distance 256 reads as a count difference of 0
+    pdp.complete(4, a, cls, 1);
+    repeat (255) pdp.complete(4, b, cls, 1);
+    pdp.complete(4, a, cls, 1);
+    check(pdp.bin_count(cls, 0) == 254 && pdp.bin_count(cls, 63) == 1, $sformatf(
+          "sampler: bins 1 and 64 hold %0d and %0d", pdp.bin_count(cls, 0), pdp.bin_count(cls, 63)
+          ));
+
+    // Distances 63, 64 and 65 in another set
+    pdp.complete(8, c, cls, 1);
+    repeat (62) pdp.complete(8, d, cls, 1);
+    pdp.complete(8, c, cls, 1);
+    repeat (63) pdp.complete(8, d, cls, 1);
+    pdp.complete(8, c, cls, 1);
+    repeat (64) pdp.complete(8, d, cls, 1);
+    pdp.complete(8, c, cls, 1);
+    check(pdp.bin_count(cls, 62) == 1 && pdp.bin_count(cls, 63) == 3, "sampler: bins 63 and 64");
+
+    // The entry last accessed longest ago is replaced: after a b c d a e,
+    // b has gone and a is kept
+    pdp.reset();
+    pdp.complete(12, a, cls, 1);
+    pdp.complete(12, b, cls, 1);
+    pdp.complete(12, c, cls, 1);
+    pdp.complete(12, d, cls, 1);
+    pdp.complete(12, a, cls, 1);
+    pdp.complete(12, e, cls, 1);
+    check(pdp.bin_count(cls, 3) == 1, "sampler: a reused at distance 4");
+    pdp.complete(12, b, cls, 1);
+    pdp.complete(12, a, cls, 1);
+    check(pdp.bin_count(cls, 2) == 1 && pdp.bin_count(cls, 4) == 0, $sformatf(
+          "sampler: after a b c d a e b a, bins 3 and 5 hold %0d and %0d",
+          pdp.bin_count(
+              cls, 2
+          ),
+          pdp.bin_count(
+              cls, 4
+          )
+          ));
+
+    // Other classes and unsampled sets are not counted
+    pdp.complete(12, a, 6, 1);
+    pdp.complete(13, a, cls, 1);
+    pdp.complete(13, a, cls, 1);
+    check(pdp.bin_count(6, 0) == 0 && pdp.bin_count(cls, 0) == 0, "sampler: per class and set");
+  endtask
+
   // Scoreboard: data ordering
   task automatic test_scoreboard_data();
     atc_scoreboard board = new(10);
@@ -515,13 +975,21 @@ module test_ref_model;
 
   // Random in-order traffic: the exact model plays the slice for the
   // scoreboard, so the two must agree on every lookup, byte and count
-  task automatic test_model_against_scoreboard(int set_w, int operations);
+  task automatic test_model_against_scoreboard(int set_w, int operations, int policy = POLICY_LRU);
     atc_ref_model model = new(set_w);
     atc_scoreboard board = new(set_w);
     longint cycle = 10;
     int unsigned mismatches = 0;
 
     board.set_slice_id(3'd1);
+    if (policy != POLICY_LRU) begin
+      model.set_epsilon(0);
+      board.set_epsilon(0);
+      model.set_pdp_config(12, 1024);
+      board.set_pdp_config(12, 1024);
+      model.set_policy(policy);
+      board.set_policy(policy);
+    end
     for (int step = 0; step < operations; step++) begin
       int cls = $urandom_range(3);
       logic [47:0] addr = line_addr(set_w, $urandom_range(40), $urandom_range(2), 1);
@@ -584,13 +1052,14 @@ module test_ref_model;
       check(model.hit_count(cls) == board.hit_count(cls) && model.miss_count(cls
             ) == board.miss_count(cls) && model.bypass_count(cls) == board.bypass_count(cls
             ) && model.evict_count(cls) == board.evict_count(cls), $sformatf(
-            "random SET_W %0d: class %0d counters differ", set_w, cls));
+            "random SET_W %0d policy %0d: class %0d counters differ", set_w, policy, cls));
     check(mismatches == 0, $sformatf("random: %0d fetches saw stale memory", mismatches));
     check(model.check_memory() == 0, "random: memory check");
     check(board.outstanding() == 0, "random: scoreboard drained");
     check(board.errors() == 0 && model.errors() == 0, $sformatf(
-          "random SET_W %0d: %0d scoreboard and %0d model errors",
+          "random SET_W %0d policy %0d: %0d scoreboard and %0d model errors",
           set_w,
+          policy,
           board.errors(),
           model.errors()
           ));
@@ -609,6 +1078,14 @@ module test_ref_model;
     test_scoreboard_lookups();
     test_model_against_scoreboard(10, 20000);
     test_model_against_scoreboard(7, 20000);
+    test_srrip();
+    test_brrip();
+    test_drrip();
+    test_pdp();
+    test_pdp_learning();
+    test_pdp_sampler();
+    for (int policy = POLICY_SRRIP; policy <= POLICY_PDP; policy++)
+    test_model_against_scoreboard(7, 20000, policy);
     if (failures == 0) $display("PASS: reference model self-test");
     else $display("FAIL: reference model self-test, %0d failures", failures);
     $finish;
