@@ -74,6 +74,9 @@ class atc_scoreboard;
   protected longint mask_cycle[REF_CLASSES];
   protected int policy_id;
   protected atc_ref_policy policy;
+  protected int epsilon;
+  protected int pdp_cover;
+  protected int pdp_epoch;
 
   // Counts
   protected int unsigned hits[REF_CLASSES];
@@ -121,6 +124,9 @@ class atc_scoreboard;
       old_mask[cls]   = 16'hffff;
       mask_cycle[cls] = 0;
     end
+    epsilon = 1;
+    pdp_cover = 14;
+    pdp_epoch = 4096;
     policy_id = POLICY_LRU;
     policy = atc_ref_new_policy(policy_id, sets);
     policy.reset();
@@ -151,7 +157,20 @@ class atc_scoreboard;
   function void set_policy(int value);
     policy_id = value;
     policy = atc_ref_new_policy(value, sets);
-    if (policy != null) policy.reset();
+    if (policy == null) return;
+    policy.configure(epsilon, pdp_cover, pdp_epoch);
+    policy.reset();
+  endfunction
+
+  function void set_epsilon(int value);
+    epsilon = value;
+    if (policy != null) policy.configure(epsilon, pdp_cover, pdp_epoch);
+  endfunction
+
+  function void set_pdp_config(int coverage, int epoch);
+    pdp_cover = coverage;
+    pdp_epoch = epoch;
+    if (policy != null) policy.configure(epsilon, pdp_cover, pdp_epoch);
   endfunction
 
   // Upstream reads
@@ -340,6 +359,9 @@ class atc_scoreboard;
     string what = $sformatf("%s lookup of line 0x%010h class %0d", op_name(op), laddr, cls);
     logic [43:0] key = lookup_key(op, cls, laddr);
     bit settling = cycle <= mask_cycle[cls] + MASK_SETTLE;
+    logic [15:0] reserved = pending[set];
+    logic [15:0] eligible = way_mask[cls] & ~reserved;
+    logic [15:0] occupied = valid[set] | reserved;
     int expected_new;
     int expected_old;
 
@@ -355,6 +377,9 @@ class atc_scoreboard;
       if (waiting_lookups[key] == 0) waiting_lookups.delete(key);
     end
 
+    // Policies that age on every access do it before the victim is chosen.
+    // Inside the mask settling window the new mask is assumed.
+    if (policy != null) policy.access(set, eligible, cls);
     expected_new = pick(set, way_mask[cls], cls);
     expected_old = settling ? pick(set, old_mask[cls], cls) : expected_new;
 
@@ -429,9 +454,14 @@ class atc_scoreboard;
         line_way[laddr] = way;
         valid[set][way] = kind == KIND_FULL_WRITE;
         pending[set][way] = kind == KIND_ALLOCATE;
-        if (policy != null) policy.insert(set, way, cls);
+        if (policy != null) begin
+          if (settling && way != expected_new && way == expected_old)
+            eligible = old_mask[cls] & ~reserved;
+          policy.allocate(set, way, eligible, occupied, cls);
+        end
       end
     endcase
+    if (policy != null) policy.complete(set, laddr, cls, kind != KIND_HIT);
   endfunction
 
   // Memory image served by the memory model
