@@ -152,7 +152,12 @@ module atc_tagpipe_chk #(
 
   a_other_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_valid && (s3_op == OP_INIT || s3_op == OP_MAINT) |-> s3_kind == KIND_OTHER);
+      s3_valid && (s3_op == OP_INIT || s3_op == OP_STATE || s3_op == OP_MAINT) |->
+          s3_kind == KIND_OTHER);
+
+  a_state_row_keeps_tags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_op == OP_STATE |-> !tag_wr_en && state_wr_en);
 
   a_lookup_kind :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -236,6 +236,8 @@ module tb_atc_tagpipe #(
   int pdp_idle_draws = 0;
   int protected_bypasses = 0;
   int protected_hits = 0;
+  int state_rows = 0;
+  int policies_run = 0;
 
   int seed;
   int num_ops;
@@ -321,15 +323,21 @@ module tb_atc_tagpipe #(
     else work_promote(way);
   endfunction
 
+  function automatic void ref_reset_state(int set);
+    for (int w = 0; w < WAYS; w++) begin
+      if (policy == POLICY_PDP) ref_state[set][w] = 0;
+      else if (policy_rrip()) ref_state[set][w] = 3;
+      else ref_state[set][w] = w;
+    end
+  endfunction
+
   function automatic void ref_init_set(int set);
     for (int w = 0; w < WAYS; w++) begin
       ref_valid[set][w] = 1'b0;
       ref_dirty[set][w] = 1'b0;
       ref_tag[set][w]   = '0;
-      if (policy == POLICY_PDP) ref_state[set][w] = 0;
-      else if (policy_rrip()) ref_state[set][w] = 3;
-      else ref_state[set][w] = w;
     end
+    ref_reset_state(set);
   endfunction
 
   function automatic logic [WAYS-1:0] ref_pending(int set);
@@ -571,6 +579,12 @@ module tb_atc_tagpipe #(
         ref_init_set(set);
       end
 
+      OP_STATE: begin
+        out.kind = KIND_OTHER;
+        ref_reset_state(set);
+        state_rows++;
+      end
+
       default: begin
         out.kind = KIND_OTHER;
       end
@@ -802,6 +816,14 @@ module tb_atc_tagpipe #(
       return op;
     end
 
+    // State rows in traffic, although a policy change only writes them while idle
+    if ($urandom_range(199) == 0) begin
+      op.valid = 1'b1;
+      op.op = OP_STATE;
+      op.laddr = pool_line($urandom_range(POOL_SETS - 1), $urandom_range(POOL_TAGS - 1));
+      return op;
+    end
+
     if (last_issued.valid && last_issued.op != OP_INIT && $urandom_range(99) < 10) begin
       return make_lookup(last_issued.laddr);
     end
@@ -922,15 +944,19 @@ module tb_atc_tagpipe #(
     check_s3();
   endtask
 
-  task automatic init_sets();
+  task automatic sweep_sets(logic [OP_W-1:0] code, int count);
     op_t op;
     op = '{default: '0};
     op.valid = 1'b1;
-    op.op = OP_INIT;
-    for (int s = 0; s < POOL_SETS; s++) begin
+    op.op = code;
+    for (int s = 0; s < count; s++) begin
       op.laddr = {TAG_W'($urandom), set_pool[s][SET_W-1:0]};
       cycle(op);
     end
+  endtask
+
+  task automatic init_sets();
+    sweep_sets(OP_INIT, POOL_SETS);
   endtask
 
   function automatic op_t directed_op(logic [OP_W-1:0] code, logic [CLS_W-1:0] cls,
@@ -1159,6 +1185,7 @@ module tb_atc_tagpipe #(
     pdp_idle_draws = 0;
     protected_bypasses = 0;
     protected_hits = 0;
+    state_rows = 0;
   endfunction
 
   function automatic string policy_name(int code);
@@ -1189,6 +1216,7 @@ module tb_atc_tagpipe #(
     require("install then same line", install_then_lookup, 50);
     require("merge right after same line", alloc_then_same_line, 20);
     require("resets in traffic", resets_done, 1);
+    require("state rows in traffic", state_rows, 20);
     case (policy)
       POLICY_LRU, POLICY_SRRIP: begin
       end
@@ -1224,7 +1252,15 @@ module tb_atc_tagpipe #(
     epsilon = $urandom_range(3);
     learn_reset();
     clear_counts();
-    init_sets();
+
+    // A policy change rewrites the state rows and keeps the lines. The
+    // directed cases want their own set empty.
+    if (policies_run == 0) begin
+      init_sets();
+    end else begin
+      sweep_sets(OP_STATE, POOL_SETS);
+      sweep_sets(OP_INIT, 1);
+    end
     idle_cycles(3);
     check_rams();
     if (policy == POLICY_PDP) directed_pdp();
@@ -1236,6 +1272,7 @@ module tb_atc_tagpipe #(
     idle_cycles(3);
     check_rams();
     report_policy();
+    policies_run++;
   endtask
 
   initial begin
