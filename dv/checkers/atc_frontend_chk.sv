@@ -209,7 +209,7 @@ module atc_frontend_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dwq_drain_req |-> !grant_valid);
   a_iss_op :
   assert property (@(posedge clk) disable iff (!rst_n)
-      iss_valid |-> iss_op inside {OP_READ, OP_WRITE, OP_INSTALL, OP_MAINT, OP_INIT});
+      iss_valid |-> iss_op inside {OP_READ, OP_WRITE, OP_INSTALL, OP_MAINT, OP_INIT, OP_STATE});
   a_iss_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       iss_valid && iss_op == OP_READ |-> sh_rd_valid[iss_idx]);

@@ -101,10 +101,11 @@ module atc_regs_chk #(
       maint_req_valid && !maint_req_ready |=> maint_req_valid && $stable(maint_req_laddr));
   a_init_op :
   assert property (@(posedge clk) disable iff (!rst_n)
-      maint_req_valid |-> maint_req_op == OP_INIT && maint_req_laddr[38:SET_W] == '0);
+      maint_req_valid |-> (maint_req_op == OP_INIT || maint_req_op == OP_STATE) &&
+      maint_req_laddr[38:SET_W] == '0);
   a_init_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      maint_req_valid && maint_req_ready |-> !set_issued[maint_req_laddr[SET_W-1:0]]);
+      maint_req_valid && maint_req_ready && !ready_seen |-> !set_issued[maint_req_laddr[SET_W-1:0]]);
   a_init_covers :
   assert property (@(posedge clk) disable iff (!rst_n)
       accept_en && !ready_seen |-> &set_issued && init_passed == SETS);
@@ -118,7 +119,7 @@ module atc_regs_chk #(
   a_wb_cap_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       cfg_wb_cap >= 5'd1 && cfg_wb_cap <= 5'd16);
-  a_policy_lru : assert property (@(posedge clk) disable iff (!rst_n) cfg_policy == POLICY_LRU);
+  a_policy_legal : assert property (@(posedge clk) disable iff (!rst_n) cfg_policy <= POLICY_PDP);
 
 endmodule
 

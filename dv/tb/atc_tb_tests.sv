@@ -881,8 +881,8 @@ package atc_tb_tests_pkg;
       expect_refused(REG_EPSILON, 32'h2, "partial strobe", 4'b0001);
 
       // Policy
-      for (int policy = 1; policy < 8; policy++)
-        expect_refused(REG_CTRL, 32'h100 | policy, "unimplemented policy while quiesced");
+      for (int policy = 5; policy < 8; policy++)
+        expect_refused(REG_CTRL, 32'h100 | policy, "undefined policy while quiesced");
       expect_accepted(REG_CTRL, 32'h0, "CTRL");
       for (int policy = 1; policy < 8; policy++)
         expect_refused(REG_CTRL, policy, "policy change without quiesce");
