@@ -60,6 +60,7 @@ module atc_frontend_chk (
   localparam logic [2:0] OP_INSTALL = 3'd2;
   localparam logic [2:0] OP_MAINT = 3'd3;
   localparam logic [2:0] OP_INIT = 3'd4;
+  localparam logic [2:0] OP_STATE = 3'd5;
   localparam logic [2:0] KIND_RETURN = 3'd5;
 
   logic ar_fire;

@@ -30,7 +30,8 @@ module atc_regs_chk #(
   localparam int SETS = 1 << SET_W;
   localparam int CLASSES = 16;
   localparam logic [2:0] OP_INIT = 3'd4;
-  localparam logic [2:0] POLICY_LRU = 3'd0;
+  localparam logic [2:0] OP_STATE = 3'd5;
+  localparam logic [2:0] POLICY_PDP = 3'd4;
 
   // Init rows issued and completed since reset
   logic [SETS-1:0] set_issued;
