@@ -74,4 +74,13 @@ The tools that run each step, and their versions, are listed in
 
 ## Measured results
 
-Figures are filled in from the make target that measured them.
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Unloaded read hit, AR handshake to R handshake | at most 10 cycles | 8 cycles | `make test` (`perf_latency`) |
+| R channel busy, all-hit reads from four classes, 20,000 cycles | at least 95% | 100.00% | `make test` (`perf_throughput`) |
+| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +4 ps | `make synth` |
+| Cells and area, full size | | 241,428 cells, 461,218 um2 | `make synth` |
+| Setup slack at 2.78 ns, 128 KiB build | 0 ps or more | +6.7 ps | `make synth-small` |
+
+The synthesis slack is the tool's estimate including the buffers, wires and
+clock tree that layout will add. Layout (`make pnr`) has not been run.
