@@ -1,0 +1,302 @@
+#!/usr/bin/env python3
+"""Apply mutants of mutants.tsv to copies of the repository and run their tests."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from run_tests import read_known, read_list  # noqa: E402
+
+TABLE = os.path.join(HERE, "mutants.tsv")
+TEST_LIST = os.path.join(ROOT, "dv", "tests", "list.txt")
+KNOWN = os.path.join(ROOT, "doc", "known_issues.rst")
+MAX_WAIVERS = 2
+SETTLED = ("waived", "equivalent")
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+def read_table():
+    with open(TABLE, newline="") as handle:
+        reader = csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE)
+        return reader.fieldnames, list(reader)
+
+
+def write_table(columns, rows):
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, columns, delimiter="\t", quoting=csv.QUOTE_NONE,
+                                escapechar=None, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def snapshot(source, folder):
+    """Export a commit, or the tracked files as they are in the work tree."""
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    if source != "worktree":
+        archive = subprocess.run(["git", "-C", ROOT, "archive", source], check=True,
+                                 capture_output=True).stdout
+        subprocess.run(["tar", "-x", "-C", folder], input=archive, check=True)
+    else:
+        files = subprocess.run(["git", "-C", ROOT, "ls-files", "-z"], check=True,
+                               capture_output=True, text=True).stdout.split("\0")
+        for name in filter(None, files):
+            if os.path.isfile(os.path.join(ROOT, name)):
+                os.makedirs(os.path.join(folder, os.path.dirname(name)), exist_ok=True)
+                shutil.copy2(os.path.join(ROOT, name), os.path.join(folder, name))
+
+
+def apply_mutant(copy, row):
+    """Put the new text on the drawn line. The line is found by its text if it moved."""
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    wanted = int(row["line"]) - 1
+    places = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
+        return None
+    index = min(places, key=lambda place: abs(place - wanted))
+    text = lines[index]
+    lines[index] = text[:len(text) - len(text.lstrip())] + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return index + 1
+
+
+def test_command(binary, name, args):
+    seed = "1"
+    plusargs = []
+    for word in args:
+        if word.startswith("+SEED="):
+            seed = word.split("=", 1)[1]
+        if not word.startswith("@"):
+            plusargs.append(word)
+    # Same command as the Makefile's Verilator test target
+    return [binary, "+TEST=" + name] + plusargs + [
+        "+verilator+seed+" + seed, "+verilator+rand+reset+2"]
+
+
+def set_width(args):
+    for word in args:
+        if word.startswith("@"):
+            return word[1:]
+    return "7"
+
+
+def build(copy, objects, setw, jobs, log):
+    binary = os.path.join(objects, "vl_%s" % setw, "Vtb_slc")
+    with open(log, "w") as handle:
+        code = subprocess.call(["make", "-C", copy, "BUILD=" + objects, "JOBS=%d" % jobs,
+                                binary], stdout=handle, stderr=subprocess.STDOUT)
+    return binary if code == 0 and os.path.exists(binary) else None
+
+
+def run_test(binary, name, args, folder, log, timeout):
+    """Return passed, timed out, seconds and the log text."""
+    start = time.time()
+    with open(log, "w") as handle:
+        proc = subprocess.Popen(test_command(binary, name, args), cwd=folder, stdout=handle,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = proc.wait(timeout=timeout)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, 9)
+            proc.wait()
+            code = None
+            timed_out = True
+    seconds = time.time() - start
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    # Same pass rule as the test runner
+    passed = (code == 0 and "TEST %s PASSED" % name in text
+              and "ERROR" not in text.replace("ERRORS: 0", ""))
+    return passed, timed_out, seconds, text
+
+
+def kill_reason(text):
+    for line in text.split("\n"):
+        if "watchdog:" in line:
+            return "watchdog"
+    for line in text.split("\n"):
+        if line.startswith("%Error: dv/checkers/"):
+            return "assertion in " + os.path.basename(line.split(":")[1])
+    for line in text.split("\n"):
+        if line.startswith("ERROR"):
+            return "testbench error"
+    for line in text.split("\n"):
+        if line.startswith("%Error"):
+            return "simulator stop"
+    return "test failed"
+
+
+def run_baseline(opts, source, tests, work):
+    """Build the unmutated copy and run every test that a mutant names."""
+    say("baseline: building")
+    os.makedirs(work, exist_ok=True)
+    results = {}
+    binaries = {}
+    for setw in sorted({set_width(args) for args in tests.values()}):
+        # Nothing else runs yet, so the baseline build takes every job
+        binaries[setw] = build(source, os.path.join(work, "obj"), setw,
+                               max(opts.jobs, opts.build_jobs),
+                               os.path.join(work, "build_%s.log" % setw))
+
+    def one(name):
+        args = tests[name]
+        binary = binaries[set_width(args)]
+        if binary is None:
+            return name, False, 0.0
+        passed, _, seconds, _ = run_test(binary, name, args, work,
+                                         os.path.join(work, name + ".log"), opts.timeout_max)
+        return name, passed, seconds
+
+    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
+        for name, passed, seconds in pool.map(one, sorted(tests)):
+            results[name] = (passed, seconds)
+            say("baseline: %-26s %s [%.1f s]" % (name, "PASS" if passed else "FAIL", seconds))
+    return results
+
+
+def run_mutant(opts, row, source, baseline_seconds, tests):
+    folder = os.path.join(opts.build, row["id"])
+    copy = os.path.join(folder, "src")
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    shutil.copytree(source, copy, symlinks=True)
+    line = apply_mutant(copy, row)
+    if line is None:
+        return "gone", "line no longer in %s" % row["file"]
+
+    args = tests[row["test"]]
+    objects = os.path.join(folder, "obj")
+    binary = build(copy, objects, set_width(args), opts.build_jobs,
+                   os.path.join(folder, "build.log"))
+    if binary is None:
+        return "not built", "see build.log"
+
+    timeout = min(opts.timeout_max, max(120.0, 10 * baseline_seconds))
+    passed, timed_out, seconds, text = run_test(binary, row["test"], args, folder,
+                                                os.path.join(folder, "test.log"), timeout)
+    if not opts.keep:
+        shutil.rmtree(objects, ignore_errors=True)
+        shutil.rmtree(copy, ignore_errors=True)
+    where = "" if line == int(row["line"]) else " (line moved to %d)" % line
+    if timed_out:
+        return "timeout", "no result after %.0f s%s" % (timeout, where)
+    if passed:
+        return "survived", "test passed in %.0f s%s" % (seconds, where)
+    return "killed", kill_reason(text) + where
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", help="mutant ids (all when none)")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--build-jobs", type=int, default=1)
+    parser.add_argument("--timeout-max", type=float, default=1800.0)
+    parser.add_argument("--source", default="HEAD",
+                        help="commit to copy, or 'worktree' for the tracked files as they are")
+    parser.add_argument("--record", action="store_true",
+                        help="write the results into mutants.tsv")
+    parser.add_argument("--keep", action="store_true", help="keep each mutant's build")
+    opts = parser.parse_args()
+    opts.build = os.path.abspath(opts.build)
+
+    columns, rows = read_table()
+    chosen = [row for row in rows if not opts.ids or row["id"] in opts.ids]
+    tests = {name: args for name, args in read_list(TEST_LIST)}
+    known = read_known(KNOWN)
+    missing = sorted({row["test"] for row in chosen if row["test"] not in tests})
+    if missing:
+        say("tests missing from the list: " + ", ".join(missing))
+        return 1
+    waivers = [row for row in rows if row["state"] == "waived"]
+    if len(waivers) > MAX_WAIVERS:
+        say("%d waivers, at most %d are allowed" % (len(waivers), MAX_WAIVERS))
+        return 1
+
+    os.makedirs(opts.build, exist_ok=True)
+    source = os.path.join(opts.build, "src")
+    snapshot(opts.source, source)
+    if opts.source == "worktree":
+        label = "work tree"
+    else:
+        label = subprocess.run(["git", "-C", ROOT, "rev-parse", "--short", opts.source],
+                               check=True, capture_output=True, text=True).stdout.strip()
+    named = {row["test"]: tests[row["test"]] for row in chosen}
+    baseline = run_baseline(opts, source, named, os.path.join(opts.build, "baseline"))
+
+    failed = False
+    runnable = []
+    results = {}
+    for row in chosen:
+        passed, _ = baseline[row["test"]]
+        if passed:
+            runnable.append(row)
+        elif row["test"] in known:
+            results[row["id"]] = ("waiting", "%s is a known failure" % row["test"])
+        else:
+            results[row["id"]] = ("waiting", "%s fails unmutated" % row["test"])
+            failed = True
+
+    def one(row):
+        say("%s: running %s on %s:%s" % (row["id"], row["test"], row["file"], row["line"]))
+        state, note = run_mutant(opts, row, source, baseline[row["test"]][1], tests)
+        say("%s: %s (%s)" % (row["id"], state, note))
+        return row["id"], state, note
+
+    with concurrent.futures.ThreadPoolExecutor(max(1, opts.jobs)) as pool:
+        for mutant, state, note in pool.map(one, runnable):
+            results[mutant] = (state, note)
+
+    with open(os.path.join(opts.build, "results.tsv"), "w") as handle:
+        handle.write("id\tstate\tnote\n")
+        for row in chosen:
+            handle.write("%s\t%s\t%s\n" % ((row["id"],) + results[row["id"]]))
+
+    kept = []
+    for row in rows:
+        state, note = results.get(row["id"], (None, None))
+        if state in ("not built", "gone"):
+            say("%s: leaves the table (%s)" % (row["id"], state))
+            failed = True
+            continue
+        if state in ("survived", "timeout") and row["state"] not in SETTLED:
+            say("%s: %s on %s:%s, not waived" % (row["id"], state, row["file"], row["line"]))
+            failed = True
+        if state == "killed" and row["state"] in SETTLED:
+            say("%s: marked %s but killed, check the table" % (row["id"], row["state"]))
+        if state and state != "waiting" and not (row["state"] in SETTLED and state != "killed"):
+            row["state"] = state
+            row["note"] = "%s, at %s" % (note, label)
+        kept.append(row)
+    if opts.record:
+        write_table(columns, kept)
+
+    counts = {}
+    for state, _ in results.values():
+        counts[state] = counts.get(state, 0) + 1
+    say("mutants: " + ", ".join("%d %s" % (count, state) for state, count in sorted(counts.items())))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
