@@ -9,6 +9,7 @@ module tb_slc #(
 );
   import atc_tb_pkg::*;
   import atc_tb_tests_pkg::*;
+  import atc_tb_directed_pkg::*;
 
   logic clk = 1'b0;
 
@@ -124,7 +125,7 @@ module tb_slc #(
   assign bus.s3_inst_resp = dut.s3_inst_resp;
 
   atc_env   env;
-  atc_tests tests;
+  atc_directed_tests tests;
 
   initial begin
     string name;
