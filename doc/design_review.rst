@@ -28,8 +28,8 @@ Plan review
      - Waiting reads are copied into their own reorder-buffer slots and the
        MSHR frees after its install and the copies, never waiting on
        response order.
-     - Directed test ``rv1_single_id_quota`` (not written yet); random
-       ``random_multi`` with few IDs
+     - Directed test ``rv1_single_id_quota``; random
+       ``random_multi.few_ids`` and ``random_multi.single_id``
    * - 2
      - Two partial-write hits to one line in consecutive cycles: the second
        merges onto the old line and erases the first write's bytes. Same for
@@ -39,7 +39,7 @@ Plan review
        set and way in D1 to D3, and every array write is queued from D4 in
        S3 order.
      - Data unit testbench (back-to-back partial writes at distances 1 to
-       3); directed top-level test ``rv2_partial_burst`` (not written yet)
+       3); directed top-level test ``rv2_partial_burst``
    * - 3
      - Back-to-back partial-write hits to one bank fill the data write
        queue with six writers still in flight.
@@ -47,7 +47,7 @@ Plan review
      - Writers are issued only against queue credits that count every writer
        between issue and D4, and a full queue leaves an issue slot empty.
      - Queue-overflow assertion in the data unit checker; directed test
-       ``rv3_bank_writes`` (not written yet)
+       ``rv3_bank_writes``
    * - 4
      - PDP ageing drew from an LFSR that stepped only on BRRIP insertions, so
        in PDP mode it never moved.
@@ -93,8 +93,8 @@ Plan review
        waits until the entry has its B and is then looked up again, so the
        buffer's read port serves W beats alone and the outcome does not
        depend on the entry's lifetime.
-     - ``lru_exact`` (evicted dirty lines read back); polling test with
-       memory stalled not written yet
+     - ``lru_exact`` (evicted dirty lines read back); ``corner_wbb_read``
+       (polling reads while memory holds B)
    * - 10
      - At the sizing point a streaming class's lookups and installs fill the
        pipeline, and with installs granted first a protected class's hit
@@ -132,7 +132,9 @@ Second review
        buffer never copies from it. It waits until every entry of the line
        has its B, and memory then holds both writes in order.
      - Message model (a fetch while the line is buffered is an error);
-       directed test not written yet
+       ``second_review_wbb_pair``. Under the waiting rule the two entries
+       can no longer coexist, so the test covers the three orders of
+       eviction, bypassed write and read that can happen.
    * - 2
      - A bypass MSHR freed outside S3 is matched in S2 by a younger read,
        which then waits on a freed or reused entry.
@@ -148,7 +150,7 @@ Second review
      - Data corruption
      - Fixed: the D4 line of every write is forwarded into D1 as well as D2
        and D3, and every write is queued from D4 in S3 order.
-     - Data unit testbench (distance 3)
+     - Data unit testbench (distance 3); ``second_review_partial3``
    * - 4
      - A line evicted into the write-back buffer during a range clean is
        neither valid at the command start nor caused by the command, so done
