@@ -185,6 +185,23 @@ that a write merged. The write-back buffer asks for downstream writes on
 cycle after the request) and reports each B on ``wb_done_*``. A bypassed
 write's B is passed on as ``wbb_bdone_*``.
 
+Policy learning
+~~~~~~~~~~~~~~~
+
+``atc_learn`` keeps, per class, the DRRIP selector, the 16-bit LFSR, the PDP
+sampler, the histograms and the protecting distance. It offers the tag
+pipeline, combinationally from its registers, ``lrn_psel_msb`` (the selector's
+top bit), ``lrn_brrip_hit`` and ``lrn_pdp_age`` (the result that the class's
+next draw would give) and ``lrn_pd``. The tag pipeline raises ``s3_draw``
+with ``s3_valid`` when the operation in S3 consumes a draw of ``s3_cls``: a
+BRRIP insertion, or any completed lookup under PDP. The class LFSR steps at
+the end of that cycle, so the next operation of the class sees the next
+draw. Selector updates and epoch counts are taken from the S3 bus in the
+same cycle, so the next S3 operation sees them too. ``lrn_clear`` from the
+register file returns every learned value to its reset state when the policy
+changes. A policy change also starts a sweep of ``OP_STATE`` rows, which
+rewrite each set's state row and keep its tags.
+
 Responses
 ~~~~~~~~~
 
