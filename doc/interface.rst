@@ -307,6 +307,39 @@ into the data array (by a write, a full write or a fill) stores word
 ``WORD`` with data bit 0 flipped (single) or data bits 0 and 1 flipped
 (double).
 
+Maintenance
+~~~~~~~~~~~
+
+Software cleans or invalidates lines through ``MAINT_CMD``. ``OP`` is 1 for
+clean, 2 for invalidate and 3 for clean and invalidate. With ``RANGE`` 0 the
+command acts on the line in set ``MAINT_SETWAY.SET``, way
+``MAINT_SETWAY.WAY``. With ``RANGE`` 1 it acts on ``MAINT_COUNT`` lines of
+this slice, the line addresses ``L``, ``L + 1`` and so on, where ``L`` is
+address bits [47:9] of ``{MAINT_ADDR_HI, MAINT_ADDR_LO}``. Writing
+``MAINT_CMD`` with ``START`` set starts the command. ``START`` reads 1 and
+``STATUS.MAINT_BUSY`` is 1 until it is done. A write of ``MAINT_CMD`` with
+``START`` set while a command is running, or with ``OP`` 0, is refused with
+PSLVERR, as is a range with ``MAINT_COUNT`` 0.
+
+* Clean writes a valid dirty line back to memory and leaves it valid and
+  clean.
+* Invalidate makes a valid line invalid and discards its data, dirty or not.
+* Clean and invalidate writes a dirty line back and makes the line invalid.
+* A line that is not in the cache is left alone. A line whose fetch is in
+  flight is handled once it has been installed.
+
+Maintenance lookups run alongside traffic and take one slot in eight while
+requests compete for the pipeline. They change no replacement state and no
+counter. A request that overlaps a command in time may see the line before
+or after the command acts on it, and a write may make a cleaned line dirty
+again.
+
+The command is done when its last lookup has completed and every write-back
+buffer entry that was valid at that moment, including those the command
+created, has received its B. Memory then holds every line that was dirty in
+the range when the command started and was not written again since. At that
+point ``STATUS.MAINT_BUSY`` falls and ``IRQ_STATUS.MAINT_DONE`` is set.
+
 Downstream port
 ---------------
 
@@ -360,7 +393,8 @@ Offset        Name               Access  Reset     Fields
 0x020         WB_CAP             RW      8         [4:0] write-back entries a
                                                     class may hold, 1 to 16
 0x024         MAINT_CMD          RW      0         [1:0] OP, [4] RANGE,
-                                                    [31] START
+                                                    [31] START (reads 1
+                                                    while busy)
 0x028         MAINT_SETWAY       RW      0         [15:0] set, [19:16] way
 0x02C         MAINT_ADDR_LO      RW      0         [31:6] first line address
 0x030         MAINT_ADDR_HI      RW      0         [15:0] address bits [47:32]
@@ -420,9 +454,8 @@ Notes on the registers:
 * ``PDP_CFG.EPOCH`` is at least 1024; smaller values are refused with
   PSLVERR.
 * ``PDP_CFG`` resets to 0x1000000E (EPOCH 4096, COVER 14).
-* Fields marked as maintenance, quiesce, poison and the policy parameters
-  are described with their features; until a feature is built its
-  register bits read as written and have no effect.
+* Fields of features that are not built yet read as written and have no
+  effect. The README lists which features are built.
 
 Lookup trace
 ------------
