@@ -135,8 +135,7 @@ module atc_learn #(
   wire                          brrip_leader;
   wire                          sampled;
   wire                          sample;
-  wire    [        EPOCH_W-1:0] epoch_count;
-  wire    [          EPOCH_W:0] epoch_count_inc;
+  reg     [        CLASSES-1:0] epoch_at_end;
   wire                          epoch_last;
   reg     [ CLASSES*LFSR_W-1:0] lfsr_step;
   reg     [         LFSR_W-1:0] draw_mask;
@@ -166,9 +165,15 @@ module atc_learn #(
   assign sampled = (set[SET_W-6:0] == {(SET_W - 5) {1'b0}});
   assign sample = lookup & sampled & (cfg_policy == POLICY_PDP);
 
-  assign epoch_count = epoch_count_reg[s3_cls*EPOCH_W+:EPOCH_W];
-  assign epoch_count_inc = {1'b0, epoch_count} + 1'b1;
-  assign epoch_last = (epoch_count_inc >= {1'b0, cfg_pdp_epoch});
+  // Epoch ends are compared for every class from the counters alone, so
+  // that S3 only selects one flag
+  always @* begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      epoch_at_end[c] = ({1'b0, epoch_count_reg[c*EPOCH_W+:EPOCH_W]} + 1'b1 >= {1'b0, cfg_pdp_epoch});
+    end
+  end
+
+  assign epoch_last = epoch_at_end[s3_cls];
 
   // One step ahead of every LFSR
   always @* begin
@@ -233,7 +238,7 @@ module atc_learn #(
             pend_valid_next[c] = 1'b0;
           end
         end else begin
-          epoch_count_next[c*EPOCH_W+:EPOCH_W] = epoch_count_inc[EPOCH_W-1:0];
+          epoch_count_next[c*EPOCH_W+:EPOCH_W] = epoch_count_reg[c*EPOCH_W+:EPOCH_W] + 1'b1;
         end
       end
     end
