@@ -1,0 +1,156 @@
+// Assertions on the policy learning unit, bound into every atc_learn instance
+
+module atc_learn_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic lrn_clear,
+
+    input logic [255:0] lfsr_reg,
+    input logic [159:0] psel_reg,
+    input logic [111:0] pd_reg,
+    input logic         sample,
+    input logic         epoch_last,
+    input logic [  3:0] s3_cls,
+    input logic [ 15:0] walk_open_reg,
+
+    // Sampler
+    input logic       samp_p1_valid,
+    input logic [8:0] samp_p1_addr,
+    input logic       samp_p2_valid,
+    input logic [8:0] samp_p2_addr,
+    input logic       samp_p2_fwd,
+    input logic [3:0] samp_match,
+
+    // Histograms and walk
+    input logic        hist_h1_valid,
+    input logic        hist_h1_reuse,
+    input logic [ 4:0] hist_h1_id,
+    input logic [ 5:0] hist_h1_bin,
+    input logic        hist_h2_valid,
+    input logic        hist_h2_reuse,
+    input logic [ 4:0] hist_h2_id,
+    input logic [ 5:0] hist_h2_bin,
+    input logic        hist_h2_fwd,
+    input logic        hist_walk_rd_en,
+    input logic [ 4:0] hist_walk_id,
+    input logic        hist_queue_push,
+    input logic [ 4:0] hist_queued,
+    input logic        hist_walk_finish,
+    input logic [ 5:0] hist_w1_bin,
+    input logic [16:0] hist_walk_sum,
+    input logic [19:0] hist_acc_target
+);
+
+  localparam CLASSES = 16;
+  localparam PSEL_W = 10;
+  localparam LFSR_W = 16;
+  localparam PD_W = 7;
+
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+  end
+
+  // Per-class state
+  genvar g;
+  generate
+    for (g = 0; g < CLASSES; g = g + 1) begin : g_cls
+      a_lfsr_nonzero :
+      assert property (@(posedge clk) disable iff (!rst_n) lfsr_reg[g*LFSR_W+:LFSR_W] != '0)
+      else $error("class %0d LFSR is zero", g);
+
+      // One step a cycle at most, so a wrap past 0 or 1023 shows as a jump
+      a_psel_step :
+      assert property (@(posedge clk) disable iff (!rst_n) past_valid && !$past(
+          lrn_clear
+      ) |-> (psel_reg[g*PSEL_W+:PSEL_W] == $past(
+          psel_reg[g*PSEL_W+:PSEL_W]
+      )) || (psel_reg[g*PSEL_W+:PSEL_W] == $past(
+          psel_reg[g*PSEL_W+:PSEL_W]
+      ) + 10'd1 && $past(
+          psel_reg[g*PSEL_W+:PSEL_W]
+      ) != 10'd1023) || (psel_reg[g*PSEL_W+:PSEL_W] == $past(
+          psel_reg[g*PSEL_W+:PSEL_W]
+      ) - 10'd1 && $past(
+          psel_reg[g*PSEL_W+:PSEL_W]
+      ) != 10'd0))
+      else $error("class %0d PSEL left its range", g);
+
+      a_pd_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        pd_reg[g*PD_W+:PD_W] >= 7'd1 && pd_reg[g*PD_W+:PD_W] <= 7'd64)
+      else $error("class %0d PD out of range", g);
+    end
+  endgenerate
+
+  // The walk of epoch k must have delivered when epoch k + 1 closes
+  a_walk_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sample && epoch_last && !lrn_clear |-> !walk_open_reg[s3_cls])
+  else $error("class %0d closed an epoch before its previous walk finished", s3_cls);
+
+  // Sampler row forwarding
+  a_samp_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    samp_p1_valid && samp_p2_valid && samp_p1_addr == samp_p2_addr && !lrn_clear |=>
+    samp_p2_valid && samp_p2_fwd)
+  else $error("sampler row read behind its own write was not forwarded");
+
+  a_samp_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) samp_p2_valid |-> $onehot0(samp_match))
+  else $error("one line held twice in a sampler row");
+
+  // Histogram forwarding and ports
+  a_hist_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hist_h1_valid && hist_h1_reuse && hist_h2_valid && hist_h2_reuse &&
+    hist_h1_id == hist_h2_id && hist_h1_bin == hist_h2_bin && !lrn_clear |=>
+    hist_h2_fwd)
+  else $error("histogram bin read behind its own write was not forwarded");
+
+  a_hist_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hist_walk_rd_en && hist_h1_valid && hist_h1_reuse |-> hist_walk_id != hist_h1_id)
+  else $error("walk and increment met on one histogram buffer");
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hist_queued <= 5'd16 && !(hist_queued == 5'd16 && hist_queue_push))
+  else $error("walk queue overflow");
+
+  // The last bin must reach the target by itself
+  a_walk_reaches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hist_walk_finish && hist_w1_bin == 6'd63 |->
+    {3'b000, hist_walk_sum, 4'b0000} >= {4'b0000, hist_acc_target})
+  else $error("walk ended without covering the target");
+
+endmodule
+
+bind atc_learn atc_learn_chk u_chk (
+    .*,
+    .samp_p1_valid   (u_sampler.p1_valid_reg),
+    .samp_p1_addr    (u_sampler.p1_addr_reg),
+    .samp_p2_valid   (u_sampler.p2_valid_reg),
+    .samp_p2_addr    (u_sampler.p2_addr_reg),
+    .samp_p2_fwd     (u_sampler.p2_fwd_reg),
+    .samp_match      (u_sampler.match),
+    .hist_h1_valid   (u_hist.h1_valid_reg),
+    .hist_h1_reuse   (u_hist.h1_reuse_reg),
+    .hist_h1_id      (u_hist.h1_id),
+    .hist_h1_bin     (u_hist.h1_bin_reg),
+    .hist_h2_valid   (u_hist.h2_valid_reg),
+    .hist_h2_reuse   (u_hist.h2_reuse_reg),
+    .hist_h2_id      (u_hist.h2_id),
+    .hist_h2_bin     (u_hist.h2_bin_reg),
+    .hist_h2_fwd     (u_hist.h2_fwd_reg),
+    .hist_walk_rd_en (u_hist.walk_rd_en),
+    .hist_walk_id    (u_hist.walk_id),
+    .hist_queue_push (u_hist.queue_push),
+    .hist_queued     (u_hist.queued_reg),
+    .hist_walk_finish(u_hist.walk_finish),
+    .hist_w1_bin     (u_hist.w1_bin_reg),
+    .hist_walk_sum   (u_hist.walk_sum),
+    .hist_acc_target (u_hist.acc_target_reg)
+);
