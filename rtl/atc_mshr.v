@@ -28,7 +28,7 @@ module atc_mshr #(
     output reg  [15:0] mshr_lk_pend,
     output reg         mshr_free_valid,
     output reg  [ 4:0] mshr_free_idx,
-    output reg  [15:0] mshr_alloc_ok,
+    output wire [15:0] mshr_alloc_ok,
 
     // S3 bus
     input wire         s3_valid,
@@ -102,7 +102,9 @@ module atc_mshr #(
   assign s3_alloc = s3_valid & ((s3_kind == KIND_ALLOC) | ((s3_kind == KIND_BYPASS) & (s3_op == OP_READ)));
   assign s3_merge = s3_valid & (s3_kind == KIND_MERGE);
   assign s3_join = s3_alloc | s3_merge;
-  assign s3_install = s3_valid & (s3_kind == KIND_INSTALL);
+  // Installs are known from the operation alone, which keeps retirement and
+  // the quota check off the late S3 decision
+  assign s3_install = s3_valid & (s3_op == OP_INSTALL);
   assign install_idx = s3_idx[MSHR_W-1:0];
 
   // Entries
@@ -213,13 +215,18 @@ module atc_mshr #(
     end
   end
 
-  // Class counts
-  // At most two entries retire in a cycle, one by its install and one by its
-  // last copy, so the counts move by events instead of a popcount.
+  // Class counts and quota check
+  // We time the quota answer one cycle ahead so that S3 reads it from flops.
+  // The reserve sum is taken over the count flops alone. The retirements of
+  // this cycle (at most two, one by its install and one by its last copy)
+  // and the late allocation of S3 only select among comparisons made in
+  // parallel with it, so neither passes through the sum.
   reg  [CLASSES*CNT_W-1:0] class_cnt_reg;
   reg  [CLASSES*CNT_W-1:0] class_cnt_next;
   reg  [        CNT_W-1:0] free_cnt_reg;
   reg  [        CNT_W-1:0] free_cnt_next;
+  reg  [      CLASSES-1:0] alloc_ok_reg;
+  reg  [      CLASSES-1:0] alloc_ok_next;
 
   wire                     retire_install;
   wire                     retire_copy;
@@ -232,56 +239,141 @@ module atc_mshr #(
   assign retire_install_cls = entry_cls[install_idx*CLS_W+:CLS_W];
   assign retire_copy_cls = entry_cls[copy_done_idx*CLS_W+:CLS_W];
 
-  always @* begin : count_update
+  // Terms from the flops
+  // Bit k of a class's under_reserve and under_max compares its count moved
+  // by k - 2 (from two retirements down to one allocation up).
+  localparam OFFSETS = 4;
+  localparam MARGIN_W = NEED_W + 1;
+  localparam [QUOTA_W:0] COUNT_BIAS = 2;
+  localparam [MARGIN_W-1:0] MARGIN_BIAS = 2;
+
+  reg [         NEED_W-1:0] reserve_need;
+  reg [       MARGIN_W-1:0] pool_margin;
+  reg [        OFFSETS-1:0] margin_above;
+  reg [CLASSES*OFFSETS-1:0] under_reserve;
+  reg [CLASSES*OFFSETS-1:0] under_max;
+
+  always @* begin : quota_terms
     integer c;
-    class_cnt_next = class_cnt_reg;
+    integer k;
+    reg [QUOTA_W:0] count;
+    reg [QUOTA_W:0] reserve;
+    reg [QUOTA_W:0] maximum;
+    reserve_need = {NEED_W{1'b0}};
     for (c = 0; c < CLASSES; c = c + 1) begin
-      class_cnt_next[c*CNT_W+:CNT_W] = class_cnt_reg[c*CNT_W+:CNT_W] +
-          {{(CNT_W - 1) {1'b0}}, s3_alloc && (s3_cls == c[CLS_W-1:0])} -
-          {{(CNT_W - 1) {1'b0}}, retire_install && (retire_install_cls == c[CLS_W-1:0])} -
-          {{(CNT_W - 1) {1'b0}}, retire_copy && (retire_copy_cls == c[CLS_W-1:0])};
+      count   = {1'b0, class_cnt_reg[c*CNT_W+:CNT_W]};
+      reserve = {1'b0, cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W]};
+      maximum = {1'b0, cfg_mshr_max[c*QUOTA_W+:QUOTA_W]};
+      if (reserve > count) begin
+        reserve_need = reserve_need + {{(NEED_W - QUOTA_W - 1) {1'b0}}, reserve - count};
+      end
+      for (k = 0; k < OFFSETS; k = k + 1) begin
+        under_reserve[c*OFFSETS+k] = count + k[QUOTA_W:0] < reserve + COUNT_BIAS;
+        under_max[c*OFFSETS+k] = count + k[QUOTA_W:0] < maximum + COUNT_BIAS;
+      end
     end
-    free_cnt_next = free_cnt_reg - {{(CNT_W - 1) {1'b0}}, s3_alloc} +
-        {{(CNT_W - 1) {1'b0}}, retire_install} + {{(CNT_W - 1) {1'b0}}, retire_copy};
+    pool_margin = {{(MARGIN_W - CNT_W) {1'b0}}, free_cnt_reg} - {1'b0, reserve_need};
+    for (k = 0; k < OFFSETS; k = k + 1) begin
+      margin_above[k] = $signed(pool_margin) > $signed(k[MARGIN_W-1:0] - MARGIN_BIAS);
+    end
   end
 
+  // Retirements and the allocation
+  // A retirement gives the pool one free entry, and takes one back into the
+  // held part when its class is then below its reserve. Only the others
+  // widen the margin.
+  reg [CLASSES*2-1:0] retire_dec;
+  reg [  CLASSES-1:0] alloc_hit;
+  reg                 install_widens;
+  reg                 copy_widens;
+  reg [          1:0] widen;
+  reg                 pool_ok_keep;
+  reg                 pool_ok_alloc;
+  reg [  CLASSES-1:0] below_reserve;
+  reg [  CLASSES-1:0] below_max;
+  reg [  CLASSES-1:0] ok_keep;
+  reg [  CLASSES-1:0] ok_alloc;
+
+  always @* begin : quota_select
+    integer c;
+    reg ins;
+    reg cpy;
+    reg [1:0] keep_k;
+    reg [1:0] plus_k;
+    reg same_class;
+    reg [OFFSETS-1:0] class_reserve;
+    reg [OFFSETS-1:0] class_max;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      ins = retire_install && (retire_install_cls == c[CLS_W-1:0]);
+      cpy = retire_copy && (retire_copy_cls == c[CLS_W-1:0]);
+      retire_dec[c*2+:2] = {ins & cpy, ins ^ cpy};
+      alloc_hit[c] = s3_alloc && (s3_cls == c[CLS_W-1:0]);
+    end
+
+    same_class = retire_install && (retire_install_cls == retire_copy_cls);
+    install_widens = retire_install && !under_reserve[retire_install_cls*OFFSETS+1];
+    copy_widens = retire_copy && !under_reserve[retire_copy_cls*OFFSETS+(same_class?0 : 1)];
+    widen = {1'b0, install_widens} + {1'b0, copy_widens};
+
+    pool_ok_keep = margin_above[2'd2-widen];
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      keep_k = 2'd2 - retire_dec[c*2+:2];
+      class_reserve = under_reserve[c*OFFSETS+:OFFSETS];
+      class_max = under_max[c*OFFSETS+:OFFSETS];
+      below_reserve[c] = class_reserve[keep_k];
+      below_max[c] = class_max[keep_k];
+    end
+    pool_ok_alloc = below_reserve[s3_cls] ? pool_ok_keep : margin_above[2'd3-widen];
+
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      plus_k = 2'd3 - retire_dec[c*2+:2];
+      class_reserve = under_reserve[c*OFFSETS+:OFFSETS];
+      class_max = under_max[c*OFFSETS+:OFFSETS];
+      ok_keep[c] = below_max[c] && (below_reserve[c] || pool_ok_keep);
+      if (s3_cls == c[CLS_W-1:0]) begin
+        ok_alloc[c] = class_max[plus_k] && (class_reserve[plus_k] || pool_ok_alloc);
+      end else begin
+        ok_alloc[c] = below_max[c] && (below_reserve[c] || pool_ok_alloc);
+      end
+    end
+    alloc_ok_next = s3_alloc ? ok_alloc : ok_keep;
+  end
+
+  // Count update
+  always @* begin : count_update
+    integer c;
+    reg [CNT_W-1:0] count;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      count = class_cnt_reg[c*CNT_W+:CNT_W];
+      case ({
+        alloc_hit[c], retire_dec[c*2+:2]
+      })
+        3'b001:  class_cnt_next[c*CNT_W+:CNT_W] = count - 1'b1;
+        3'b010:  class_cnt_next[c*CNT_W+:CNT_W] = count - {{(CNT_W - 2) {1'b0}}, 2'd2};
+        3'b100:  class_cnt_next[c*CNT_W+:CNT_W] = count + 1'b1;
+        3'b110:  class_cnt_next[c*CNT_W+:CNT_W] = count - 1'b1;
+        default: class_cnt_next[c*CNT_W+:CNT_W] = count;
+      endcase
+    end
+    free_cnt_next = free_cnt_reg + {{(CNT_W - 1) {1'b0}}, retire_install} +
+        {{(CNT_W - 1) {1'b0}}, retire_copy} - {{(CNT_W - 1) {1'b0}}, s3_alloc};
+  end
+
+  // Every class holds nothing after reset, and the register rules keep each
+  // maximum at 1 or more and the reserves at 31 or less, so all may allocate
   always @(posedge clk) begin
     if (!rst_n) begin
       class_cnt_reg <= {(CLASSES * CNT_W) {1'b0}};
       free_cnt_reg  <= MSHRS[CNT_W-1:0];
+      alloc_ok_reg  <= {CLASSES{1'b1}};
     end else begin
       class_cnt_reg <= class_cnt_next;
       free_cnt_reg  <= free_cnt_next;
+      alloc_ok_reg  <= alloc_ok_next;
     end
   end
 
-  // Quota check
-  // Entries a class may still claim under its reserve are held back from the
-  // shared pool, so every class can reach its reserve at any time.
-  reg [NEED_W-1:0] reserve_need;
-  reg              pool_ok;
-
-  always @* begin : quota_check
-    integer c;
-    reg [QUOTA_W-1:0] count;
-    reg [QUOTA_W-1:0] reserve;
-    reg [QUOTA_W-1:0] maximum;
-    reserve_need = {NEED_W{1'b0}};
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      count   = class_cnt_reg[c*CNT_W+:CNT_W];
-      reserve = cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W];
-      if (reserve > count) begin
-        reserve_need = reserve_need + {{CLS_W{1'b0}}, reserve - count};
-      end
-    end
-    pool_ok = {{(NEED_W - CNT_W) {1'b0}}, free_cnt_reg} > reserve_need;
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      count = class_cnt_reg[c*CNT_W+:CNT_W];
-      reserve = cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W];
-      maximum = cfg_mshr_max[c*QUOTA_W+:QUOTA_W];
-      mshr_alloc_ok[c] = (count < maximum) && ((count < reserve) || pool_ok);
-    end
-  end
+  assign mshr_alloc_ok = alloc_ok_reg;
 
   // Fill requests in allocation order
   reg [MSHRS*MSHR_W-1:0] fill_queue_reg;

@@ -90,7 +90,10 @@ module atc_mshr_entry (
   assign waiters_step = waiters_reg + {{(WAIT_W - 1) {1'b0}}, read_en} -
       {{(WAIT_W - 1) {1'b0}}, copy_en};
 
-  assign retire = valid_reg & (installed_reg | install_en) & (waiters_step == {WAIT_W{1'b0}});
+  // A read never joins an entry that has been installed, so retirement can
+  // leave out read_en, which comes late from the S3 decision
+  assign retire = valid_reg & (installed_reg | install_en) &
+      (waiters_reg == {{(WAIT_W - 1) {1'b0}}, copy_en});
 
   // Control state
   always @* begin

@@ -4,10 +4,13 @@ module atc_mshr_chk (
     input logic clk,
     input logic rst_n,
 
+    input logic [95:0] cfg_mshr_reserve,
     input logic [95:0] cfg_mshr_max,
     input logic [15:0] mshr_alloc_ok,
     input logic        mshr_free_valid,
 
+    input logic        s3_valid,
+    input logic [ 2:0] s3_kind,
     input logic [38:0] s3_laddr,
     input logic [ 3:0] s3_cls,
     input logic [ 4:0] s3_mshr,
@@ -43,7 +46,8 @@ module atc_mshr_chk (
     input logic [  31:0] entry_granted,
     input logic [ 223:0] entry_waiters,
     input logic [  31:0] entry_free,
-    input logic [  95:0] class_cnt_reg
+    input logic [  95:0] class_cnt_reg,
+    input logic [   5:0] free_cnt_reg
 );
 
   // Only part of the shared constants is used here
@@ -53,6 +57,7 @@ module atc_mshr_chk (
 
   localparam WAIT_W = RD_TRK_W + 1;
   localparam CNT_W = MSHR_W + 1;
+  localparam QUOTA_W = 6;
 
   // Derived views
   logic                     cam_duplicate;
@@ -89,6 +94,44 @@ module atc_mshr_chk (
     end
   end
 
+  // Quotas as the registered quota check saw them
+  logic [CLASSES*QUOTA_W-1:0] reserve_seen;
+  logic [CLASSES*QUOTA_W-1:0] max_seen;
+  logic [        CLASSES-1:0] quota_expected;
+
+  always_ff @(posedge clk) begin
+    reserve_seen <= cfg_mshr_reserve;
+    max_seen <= cfg_mshr_max;
+  end
+
+  always_comb begin
+    int need;
+    need = 0;
+    for (int c = 0; c < CLASSES; c++) begin
+      if (int'(reserve_seen[c*QUOTA_W+:QUOTA_W]) > int'(class_cnt_reg[c*CNT_W+:CNT_W])) begin
+        need += int'(reserve_seen[c*QUOTA_W+:QUOTA_W]) - int'(class_cnt_reg[c*CNT_W+:CNT_W]);
+      end
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      quota_expected[c] = (class_cnt_reg[c*CNT_W+:CNT_W] < max_seen[c*QUOTA_W+:QUOTA_W]) &&
+          ((class_cnt_reg[c*CNT_W+:CNT_W] < reserve_seen[c*QUOTA_W+:QUOTA_W]) ||
+           (int'(free_cnt_reg) > need));
+    end
+  end
+
+  // Quota answer and counts
+  a_alloc_ok_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_alloc_ok == quota_expected);
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_cnt_reg) == MSHRS - $countones(
+      entry_valid
+  ));
+
+  a_install_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid |-> (s3_op == OP_INSTALL) == (s3_kind == KIND_INSTALL));
+
   // Allocation and merges
   a_alloc_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n) s3_alloc |-> !entry_valid[s3_mshr]);
@@ -99,7 +142,7 @@ module atc_mshr_chk (
 
   a_alloc_below_max :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_alloc |-> class_cnt_reg[s3_cls*CNT_W+:CNT_W] < cfg_mshr_max[s3_cls*6+:6]);
+      s3_alloc |-> class_cnt_reg[s3_cls*CNT_W+:CNT_W] < max_seen[s3_cls*QUOTA_W+:QUOTA_W]);
 
   a_merge_in_cam :
   assert property (@(posedge clk) disable iff (!rst_n)

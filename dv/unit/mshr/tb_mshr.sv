@@ -125,70 +125,85 @@ module tb_mshr #(
   );
 
   // Reference model of every entry
-  bit                      m_valid            [  MSHRS];
-  bit                      m_cam              [  MSHRS];
-  bit     [   LADDR_W-1:0] m_laddr            [  MSHRS];
-  bit     [     CLS_W-1:0] m_cls              [  MSHRS];
-  bit     [     WAY_W-1:0] m_way              [  MSHRS];
-  bit                      m_bypass           [  MSHRS];
-  bit                      m_asked            [  MSHRS];
-  bit     [           1:0] m_beats            [  MSHRS];
-  bit     [           1:0] m_status           [  MSHRS];
-  bit                      m_granted          [  MSHRS];
-  bit                      m_installed        [  MSHRS];
-  int                      m_waiters          [  MSHRS];
-  bit     [    LINE_W-1:0] m_line             [  MSHRS];
-  bit     [LINE_BYTES-1:0] m_mask             [  MSHRS];
+  bit                           m_valid              [  MSHRS];
+  bit                           m_cam                [  MSHRS];
+  bit     [        LADDR_W-1:0] m_laddr              [  MSHRS];
+  bit     [          CLS_W-1:0] m_cls                [  MSHRS];
+  bit     [          WAY_W-1:0] m_way                [  MSHRS];
+  bit                           m_bypass             [  MSHRS];
+  bit                           m_asked              [  MSHRS];
+  bit     [                1:0] m_beats              [  MSHRS];
+  bit     [                1:0] m_status             [  MSHRS];
+  bit                           m_granted            [  MSHRS];
+  bit                           m_installed          [  MSHRS];
+  int                           m_waiters            [  MSHRS];
+  bit     [         LINE_W-1:0] m_line               [  MSHRS];
+  bit     [     LINE_BYTES-1:0] m_mask               [  MSHRS];
 
-  bit                      exp_err_evt;
-  bit     [   LADDR_W-1:0] exp_err_laddr;
-  bit                      exp_freed;
+  // Quotas as the design's registered check sees them, one cycle behind
+  bit     [CLASSES*QUOTA_W-1:0] seen_reserve;
+  bit     [CLASSES*QUOTA_W-1:0] seen_max;
+
+  bit                           exp_err_evt;
+  bit     [        LADDR_W-1:0] exp_err_laddr;
+  bit                           exp_freed;
 
   // Memory side: beats owed per entry and the cycle each becomes ready
-  bit                      mem_owed           [  MSHRS] [2];
-  longint                  mem_ready          [  MSHRS] [2];
+  bit                           mem_owed             [  MSHRS] [2];
+  longint                       mem_ready            [  MSHRS] [2];
 
   // Grants waiting to reach S3
-  int                      install_queue      [      $];
-  longint                  install_due        [      $];
+  int                           install_queue        [      $];
+  longint                       install_due          [      $];
 
   // Knobs of the running phase
-  int                      knob_pool;
-  int                      knob_classes;
-  int                      knob_req_pct;
-  int                      knob_read_pct;
-  int                      knob_bypass_pct;
-  int                      knob_err_pct;
-  int                      knob_lat_max;
-  int                      knob_ready_pct;
-  int                      knob_grant_pct;
-  int                      knob_copy_pct;
-  int                      knob_reset_per_mil;
-  bit     [   LADDR_W-1:0] pool               [     64];
-  bit     [     CLS_W-1:0] class_set          [CLASSES];
+  int                           knob_pool;
+  int                           knob_classes;
+  int                           knob_req_pct;
+  int                           knob_read_pct;
+  int                           knob_bypass_pct;
+  int                           knob_err_pct;
+  int                           knob_lat_max;
+  int                           knob_ready_pct;
+  int                           knob_grant_pct;
+  int                           knob_copy_pct;
+  int                           knob_reset_per_mil;
+  bit     [        LADDR_W-1:0] pool                 [     64];
+  bit     [          CLS_W-1:0] class_set            [CLASSES];
 
-  longint                  cycle;
-  int                      errors;
+  longint                       cycle;
+  int                           errors;
 
   // Event counts, each must be reached
-  int                      n_alloc;
-  int                      n_alloc_write;
-  int                      n_bypass;
-  int                      n_merge_read;
-  int                      n_merge_write;
-  int                      n_fill_merge_same;
-  int                      n_install;
-  int                      n_install_dirty;
-  int                      n_install_err;
-  int                      n_free;
-  int                      n_free_at_install;
-  int                      n_free_same_cycle;
-  int                      n_copy;
-  int                      n_err_evt;
-  int                      n_quota_block;
-  int                      n_full;
-  int                      n_pend_alias;
-  int                      n_reset_busy;
+  int                           n_alloc;
+  int                           n_alloc_write;
+  int                           n_bypass;
+  int                           n_merge_read;
+  int                           n_merge_write;
+  int                           n_fill_merge_same;
+  int                           n_install;
+  int                           n_install_dirty;
+  int                           n_install_err;
+  int                           n_free;
+  int                           n_free_at_install;
+  int                           n_free_same_cycle;
+  int                           n_copy;
+  int                           n_err_evt;
+  int                           n_quota_block;
+  int                           n_full;
+  int                           n_pend_alias;
+  int                           n_reset_busy;
+  int                           n_alloc_b2b;
+  int                           n_refuse_after_alloc;
+  int                           n_alloc_with_retire;
+  int                           n_pool_refusal;
+  int                           n_cfg_change;
+  int                           n_two_retire_class;
+  int                           n_two_retire_edge;
+
+  // Last allocation, for back-to-back cases
+  longint                       last_alloc_cycle;
+  int                           last_alloc_cls;
 
   function automatic bit [LINE_W-1:0] random_line();
     bit [LINE_W-1:0] value;
@@ -248,10 +263,10 @@ module tb_mshr #(
   function automatic bit quota_ok(int c);
     int held = 0;
     int count = class_count(c);
-    int reserve = cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W];
-    int maximum = cfg_mshr_max[c*QUOTA_W+:QUOTA_W];
+    int reserve = seen_reserve[c*QUOTA_W+:QUOTA_W];
+    int maximum = seen_max[c*QUOTA_W+:QUOTA_W];
     for (int k = 0; k < CLASSES; k++) begin
-      int r = cfg_mshr_reserve[k*QUOTA_W+:QUOTA_W];
+      int r = seen_reserve[k*QUOTA_W+:QUOTA_W];
       int n = class_count(k);
       if (r > n) held += r - n;
     end
@@ -300,6 +315,34 @@ module tb_mshr #(
       cfg_mshr_max[c*QUOTA_W+:QUOTA_W] = maximum;
       cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W] = reserve;
     end
+  endtask
+
+  // Reserves of idle classes fill the budget, so the pool test of the two
+  // active classes decides near its edge
+  task automatic pool_config();
+    int budget = 31 - $urandom_range(1);
+    for (int c = 0; c < CLASSES; c++) begin
+      int reserve = (c < 2) ? $urandom_range(1, 3) : 0;
+      cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W] = reserve;
+      cfg_mshr_max[c*QUOTA_W+:QUOTA_W] = (c < 2) ? $urandom_range(3, 20) : 3;
+      budget -= reserve;
+    end
+    for (int c = 2; budget > 0; c = (c == CLASSES - 1) ? 2 : c + 1) begin
+      if (cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W] < 3) begin
+        cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W] += 1;
+        budget--;
+      end
+    end
+  endtask  // One idle class's reserve moves by one within the budget. Raised while
+  // the pool is at its edge, it leaves fewer free entries than held ones.
+  task automatic nudge_reserve();
+    int total = 0;
+    int c = $urandom_range(2, CLASSES - 1);
+    int reserve = cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W];
+    for (int k = 0; k < CLASSES; k++) total += cfg_mshr_reserve[k*QUOTA_W+:QUOTA_W];
+    if (total < 31 && reserve < 3) reserve++;
+    else if (reserve > 0) reserve--;
+    cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W] = reserve;
   endtask
 
   // Lines in a few sets, some of which only share the low seven set bits
@@ -435,10 +478,22 @@ module tb_mshr #(
         case ($urandom_range(
             3
         ))
-          0: s3_kind = KIND_HIT;
-          1: s3_kind = KIND_FULL_WRITE;
-          2: s3_kind = KIND_RETURN;
-          default: s3_kind = KIND_OTHER;
+          0: begin
+            s3_kind = KIND_HIT;
+            s3_op   = $urandom_range(1) ? OP_READ : OP_WRITE;
+          end
+          1: begin
+            s3_kind = KIND_FULL_WRITE;
+            s3_op   = OP_WRITE;
+          end
+          2: begin
+            s3_kind = KIND_RETURN;
+            s3_op   = $urandom_range(1) ? OP_READ : OP_WRITE;
+          end
+          default: begin
+            s3_kind = KIND_OTHER;
+            s3_op   = $urandom_range(1) ? OP_MAINT : OP_INIT;
+          end
         endcase
       end
       return;
@@ -460,7 +515,14 @@ module tb_mshr #(
           if (s3_op == OP_WRITE) wdb_rd_strb = random_strobes();
         end
       end else if (lowest_free() < 0 || !quota_ok(s3_cls)) begin
-        if (lowest_free() >= 0) n_quota_block++;
+        if (lowest_free() >= 0) begin
+          int count = class_count(s3_cls);
+          n_quota_block++;
+          if (last_alloc_cycle == cycle - 1 && last_alloc_cls == s3_cls) n_refuse_after_alloc++;
+          if (count < seen_max[s3_cls*QUOTA_W+:QUOTA_W] &&
+              count >= seen_reserve[s3_cls*QUOTA_W+:QUOTA_W])
+            n_pool_refusal++;
+        end
         s3_kind = KIND_RETURN;
       end else begin
         bit [WAYS-1:0] pend = pending_ways(s3_laddr);
@@ -486,6 +548,8 @@ module tb_mshr #(
   task automatic update_model();
     bit freed_any = 0;
     int freed_n = 0;
+    int freed_cls[CLASSES] = '{default: 0};
+    int held_before[CLASSES];
     int grant_i = inst_grant_idx;
     int copy_i = copy_done_idx;
     int fill_i = fill_idx;
@@ -539,6 +603,9 @@ module tb_mshr #(
       m_waiters[s3_i] = 0;
       m_mask[s3_i] = '0;
       n_alloc++;
+      if (last_alloc_cycle == cycle - 1 && last_alloc_cls == s3_cls) n_alloc_b2b++;
+      last_alloc_cycle = cycle;
+      last_alloc_cls   = s3_cls;
       if (s3_kind == KIND_BYPASS) n_bypass++;
       if (s3_op == OP_WRITE) n_alloc_write++;
     end
@@ -574,9 +641,17 @@ module tb_mshr #(
       m_waiters[copy_i]--;
       n_copy++;
     end
-
+    for (int c = 0; c < CLASSES; c++) held_before[c] = class_count(c);
+    if (s3_alloc) held_before[s3_cls]--;
     for (int i = 0; i < MSHRS; i++) begin
       if (m_valid[i] && m_installed[i] && m_waiters[i] == 0) begin
+        if (s3_alloc && m_cls[i] == s3_cls && i != s3_i) n_alloc_with_retire++;
+        freed_cls[m_cls[i]]++;
+        if (freed_cls[m_cls[i]] == 2) begin
+          n_two_retire_class++;
+          if (held_before[m_cls[i]] == seen_reserve[m_cls[i]*QUOTA_W+:QUOTA_W] + 1)
+            n_two_retire_edge++;
+        end
         m_valid[i] = 0;
         m_installed[i] = 0;
         freed_any = 1;
@@ -655,12 +730,17 @@ module tb_mshr #(
   localparam int CFG_WIDE = 1;
   localparam int CFG_TIGHT = 2;
   localparam int CFG_OPEN = 3;
+  localparam int CFG_POOL = 4;
 
-  // Quotas change only between a cycle's checks and its inputs, so the S3
-  // decision of that cycle sees the same quotas as the design
+  // Quotas change between a cycle's checks and its inputs. The design's
+  // answer in that cycle still comes from the old quotas, as seen_* hold them.
   task automatic run_phase(string name, int cycles, int cfg_mode);
     int start_errors = errors;
     random_pool();
+    if (cfg_mode == CFG_POOL) begin
+      class_set[0] = 0;
+      class_set[1] = 1;
+    end
     for (int n = 0; n < cycles; n++) begin
       @(posedge clk);
       #1;
@@ -670,6 +750,13 @@ module tb_mshr #(
 
       if (n == 0 && cfg_mode == CFG_WIDE) random_config(0);
       if (n == 0 && cfg_mode == CFG_TIGHT) random_config(1);
+      if (cfg_mode == CFG_POOL && n % 2000 == 0) begin
+        pool_config();
+        n_cfg_change++;
+      end else if (cfg_mode == CFG_POOL && n % 100 == 50) begin
+        nudge_reserve();
+        n_cfg_change++;
+      end
       if (n == 0 && cfg_mode == CFG_OPEN) begin
         for (int c = 0; c < CLASSES; c++) begin
           cfg_mshr_max[c*QUOTA_W+:QUOTA_W] = 32;
@@ -690,10 +777,15 @@ module tb_mshr #(
         #1;
         rst_n = 1'b1;
         model_reset();
+        seen_reserve = cfg_mshr_reserve;
+        seen_max = cfg_mshr_max;
         cycle += 3;
       end
 
-      if ($urandom_range(4999) == 0) random_config(knob_classes > 8);
+      if ($urandom_range(4999) == 0 && cfg_mode != CFG_POOL) begin
+        random_config(knob_classes > 8);
+        n_cfg_change++;
+      end
 
       drive_cycle();
       #1;
@@ -707,6 +799,8 @@ module tb_mshr #(
         end
       end
       update_model();
+      seen_reserve = cfg_mshr_reserve;
+      seen_max = cfg_mshr_max;
     end
     $display("phase %s, %0d cycles, %0d mismatches", name, cycles, errors - start_errors);
   endtask
@@ -723,7 +817,11 @@ module tb_mshr #(
     errors = 0;
 
     knob_pool = 48;
+    last_alloc_cycle = -10;
+    last_alloc_cls = 0;
     random_config(0);
+    seen_reserve = cfg_mshr_reserve;
+    seen_max = cfg_mshr_max;
     random_pool();
     drive_idle();
     model_reset();
@@ -731,7 +829,7 @@ module tb_mshr #(
     #1;
     rst_n = 1'b1;
 
-    for (int phase = 0; phase < 5; phase++) begin
+    for (int phase = 0; phase < 6; phase++) begin
       string name;
       int cfg_mode;
       cfg_mode = CFG_KEEP;
@@ -777,6 +875,23 @@ module tb_mshr #(
           knob_err_pct = 40;
           knob_lat_max = 20;
         end
+        5: begin
+          // Back-to-back misses of two classes at the edge of the shared pool,
+          // with fast installs and copies so that entries retire meanwhile
+          name = "pool";
+          cfg_mode = CFG_POOL;
+          knob_pool = 64;
+          knob_classes = 2;
+          knob_req_pct = 95;
+          knob_read_pct = 60;
+          knob_bypass_pct = 5;
+          knob_err_pct = 2;
+          knob_lat_max = 8;
+          knob_ready_pct = 90;
+          knob_grant_pct = 90;
+          knob_copy_pct = 90;
+          knob_reset_per_mil = 0;
+        end
         default: begin
           // Slow copies and grants keep every entry busy, with resets in traffic
           name = "busy";
@@ -801,13 +916,19 @@ module tb_mshr #(
         n_install, n_install_dirty, n_install_err, n_free, n_free_at_install, n_free_same_cycle,
         n_copy);
     $display(
+        "back-to-back allocs of a class %0d, refusals right after an alloc %0d, alloc and retire of a class in one cycle %0d, two retirements of a class in one cycle %0d (%0d of them from one above the reserve), pool refusals %0d, quota changes %0d",
+        n_alloc_b2b, n_refuse_after_alloc, n_alloc_with_retire, n_two_retire_class,
+        n_two_retire_edge, n_pool_refusal, n_cfg_change);
+    $display(
         "fill error events %0d, quota refusals %0d, all busy cycles %0d, set alias lookups %0d, resets with 8 or fewer free %0d",
         n_err_evt, n_quota_block, n_full, n_pend_alias, n_reset_busy);
 
     if (n_alloc == 0 || n_alloc_write == 0 || n_bypass == 0 || n_merge_read == 0 || n_merge_write == 0 ||
         n_fill_merge_same == 0 || n_install_dirty == 0 || n_install_err == 0 || n_free_at_install == 0 ||
         n_free_same_cycle == 0 || n_err_evt == 0 || n_quota_block == 0 || n_full == 0 || n_reset_busy == 0 ||
-        (SET_W < 10 && n_pend_alias == 0)) begin
+        (SET_W < 10 && n_pend_alias == 0) || n_alloc_b2b == 0 || n_refuse_after_alloc == 0 ||
+        n_alloc_with_retire == 0 || n_two_retire_class == 0 || n_two_retire_edge == 0 || n_pool_refusal == 0 ||
+        n_cfg_change == 0) begin
       $error("an expected event was never reached");
       errors++;
     end
