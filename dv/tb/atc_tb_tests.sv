@@ -4,6 +4,8 @@ package atc_tb_tests_pkg;
   import atc_ref_pkg::*;
   import atc_tb_pkg::*;
 
+  typedef class atc_policy_tests;
+
   class atc_tests;
     atc_env env;
     int set_w;
@@ -364,6 +366,10 @@ package atc_tb_tests_pkg;
         "regs": test_regs();
         "perf_latency": test_perf_latency();
         "perf_throughput": test_perf_throughput();
+        "policy_exact", "repl_loop", "repl_scan", "isolation": begin
+          atc_policy_tests policy_tests = new(env);
+          policy_tests.run_policy(base);
+        end
         default: begin
           env.error($sformatf("unknown test %s", name));
         end
@@ -1051,5 +1057,7 @@ package atc_tb_tests_pkg;
       if (busy < 95.0) env.error($sformatf("R busy %0.2f%%, target 95%%", busy));
     endtask
   endclass
+
+  `include "atc_tb_policy_tests.sv"
 
 endpackage
