@@ -30,6 +30,7 @@ module atc_fe_arb (
     input  wire       maint_req_valid,
     output reg        maint_req_ready,
     input  wire [2:0] maint_req_op,
+    input  wire [5:0] maint_req_idx,
 
     // Data write queue
     input wire [1:0] dwq_credit_ret,
@@ -287,7 +288,7 @@ module atc_fe_arb (
     grant_valid      = maint_win || traffic_win;
     grant_op         = maint_win ? maint_req_op : win_op;
     grant_cls        = maint_win ? {CLS_W{1'b0}} : win_cls;
-    grant_idx        = maint_win ? {IDX_W{1'b0}} : win_idx;
+    grant_idx        = maint_win ? maint_req_idx : win_idx;
     inst_grant_valid = traffic_win && (win_src == SRC_INSTALL);
     inst_grant_idx   = win_idx[MSHR_W-1:0];
     maint_req_ready  = maint_win;
@@ -296,8 +297,8 @@ module atc_fe_arb (
     ret_pop          = traffic_win && (win_src == SRC_RETURN);
   end
 
-  // Returns from S3
-  assign ret_push = s3_valid && (s3_kind == KIND_RETURN);
+  // Returns from S3. A returned maintenance lookup goes back to its engine.
+  assign ret_push = s3_valid && (s3_kind == KIND_RETURN) && (s3_op != OP_MAINT);
 
   always @* begin
     ret_rd_ptr_next = ret_rd_ptr_reg;

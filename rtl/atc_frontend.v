@@ -50,6 +50,7 @@ module atc_frontend #(
     output wire        maint_req_ready,
     input  wire [ 2:0] maint_req_op,
     input  wire [38:0] maint_req_laddr,
+    input  wire [ 5:0] maint_req_idx,
 
     // Installs
     input  wire [15:0] inst_req,
@@ -408,6 +409,7 @@ module atc_frontend #(
       .maint_req_valid (maint_req_valid),
       .maint_req_ready (maint_req_ready),
       .maint_req_op    (maint_req_op),
+      .maint_req_idx   (maint_req_idx),
       .dwq_credit_ret  (dwq_credit_ret),
       .dwq_drain_req   (dwq_drain_req),
       .hold_release    (hold_release),

@@ -51,6 +51,17 @@ module atc_regs #(
     output wire [ 2:0] maint_req_op,
     output wire [38:0] maint_req_laddr,
 
+    // Maintenance command
+    output wire        maint_start,
+    output wire [ 1:0] maint_op,
+    output wire        maint_range,
+    output wire [ 3:0] maint_way,
+    output wire [15:0] maint_set,
+    output wire [38:0] maint_laddr,
+    output wire [31:0] maint_count,
+    input  wire        maint_busy,
+    input  wire        maint_done,
+
     // S3 bus
     input wire       s3_valid,
     input wire [2:0] s3_op,
@@ -124,13 +135,18 @@ module atc_regs #(
   localparam [REG_W-1:0] PDP_CFG_MASK = 32'hFFFF_000F;
   localparam [REG_W-1:0] PDP_CFG_RESET = 32'h1000_000E;
   localparam [15:0] EPOCH_MIN = 16'd1024;
-  localparam [REG_W-1:0] MAINT_CMD_MASK = 32'h8000_0013;
+  localparam [REG_W-1:0] MAINT_CMD_MASK = 32'h0000_0013;
   localparam [REG_W-1:0] MAINT_SETWAY_MASK = 32'h000F_FFFF;
   localparam [REG_W-1:0] MAINT_ADDR_LO_MASK = 32'hFFFF_FFC0;
   localparam [REG_W-1:0] MAINT_ADDR_HI_MASK = 32'h0000_FFFF;
 
   // Field positions and reset values
   localparam QUIESCE_BIT = 8;
+  localparam MAINT_BUSY_BIT = 3;
+  localparam START_BIT = 31;
+  localparam RANGE_BIT = 4;
+  localparam WAY_LSB = 16;
+  localparam LINE_LSB = 9;
   localparam MAX_LSB = 8;
   localparam VALID_BIT = 31;
   localparam WORD_LSB = 4;
@@ -178,6 +194,10 @@ module atc_regs #(
   wire                            ctrl_refused;
   wire                            wb_cap_refused;
   wire                            quota_refused;
+  wire                            maint_refused;
+  wire                            maint_running;
+  reg                             maint_start_reg;
+  wire                            maint_start_next;
 
   // Registers
   reg     [         POLICY_W-1:0] policy_reg;
@@ -288,13 +308,19 @@ module atc_regs #(
           read_data[POLICY_W-1:0] = policy_reg;
           read_data[QUIESCE_BIT]  = quiesce_reg;
         end
-        ADDR_STATUS: read_data[2:0] = {status_state_reset, status_idle, status_ready};
+        ADDR_STATUS:
+        read_data[MAINT_BUSY_BIT:0] = {
+          maint_running, status_state_reset, status_idle, status_ready
+        };
         ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;
         ADDR_IRQ_MASK: read_data[IRQ_W-1:0] = irq_mask_reg;
         ADDR_EPSILON: read_data[EPS_W-1:0] = epsilon_reg;
         ADDR_PDP_CFG: read_data = pdp_cfg_reg;
         ADDR_WB_CAP: read_data[CAP_W-1:0] = wb_cap_reg;
-        ADDR_MAINT_CMD: read_data = maint_cmd_reg;
+        ADDR_MAINT_CMD: begin
+          read_data = maint_cmd_reg;
+          read_data[START_BIT] = maint_running;
+        end
         ADDR_MAINT_SETWAY: read_data = maint_setway_reg;
         ADDR_MAINT_ADDR_LO: read_data = maint_addr_lo_reg;
         ADDR_MAINT_ADDR_HI: read_data = maint_addr_hi_reg;
@@ -356,6 +382,12 @@ module atc_regs #(
   assign quota_refused = (new_max == {QUOTA_W{1'b0}}) | (new_reserve > new_max) |
       (reserve_sum_new > RESERVE_LIMIT);
 
+  // A start is refused while a command runs, with OP 0, or for an empty range
+  assign maint_running = maint_busy | maint_start_reg;
+  assign maint_refused = s_apb_pwdata[START_BIT] &
+      (maint_running | (s_apb_pwdata[1:0] == 2'b00) |
+       (s_apb_pwdata[RANGE_BIT] & (maint_count_reg == {REG_W{1'b0}})));
+
   always @* begin
     write_ok = word_aligned & (s_apb_pstrb == 4'hF);
     if (page_fixed) begin
@@ -364,6 +396,7 @@ module atc_regs #(
         ADDR_CTRL: write_ok = write_ok & ~ctrl_refused;
         ADDR_WB_CAP: write_ok = write_ok & ~wb_cap_refused;
         ADDR_PDP_CFG: write_ok = write_ok & (s_apb_pwdata[31:16] >= EPOCH_MIN);
+        ADDR_MAINT_CMD: write_ok = write_ok & ~maint_refused;
         default: write_ok = write_ok & read_ok;
       endcase
     end else if (page_quota) begin
@@ -387,7 +420,7 @@ module atc_regs #(
   assign s_apb_pslverr = s_apb_psel & s_apb_penable & apb_err_reg;
 
   // Error events
-  assign irq_events[0] = 1'b0;
+  assign irq_events[0] = maint_done;
   assign irq_events[IRQ_ECC_CORR] = ecc_corr_evt;
   assign irq_events[IRQ_ECC_UNCORR] = ecc_uncorr_evt;
   assign irq_events[IRQ_FILL_ERR] = fill_err_evt;
@@ -524,6 +557,17 @@ module atc_regs #(
   assign maint_req_op = sweep_op_reg;
   assign maint_req_laddr = {{(LADDR_W - SET_W) {1'b0}}, init_issue_reg[SET_W-1:0]};
 
+  // Maintenance command, taken by the engine one cycle after the write
+  assign maint_start_next = write_commit & (s_apb_paddr == ADDR_MAINT_CMD) &
+      s_apb_pwdata[START_BIT];
+  assign maint_start = maint_start_reg;
+  assign maint_op = maint_cmd_reg[1:0];
+  assign maint_range = maint_cmd_reg[RANGE_BIT];
+  assign maint_way = maint_setway_reg[WAY_LSB+:WAY_W];
+  assign maint_set = maint_setway_reg[WAY_LSB-1:0];
+  assign maint_laddr = {maint_addr_hi_reg[ADDR_W-REG_W-1:0], maint_addr_lo_reg[REG_W-1:LINE_LSB]};
+  assign maint_count = maint_count_reg;
+
   // Outputs
   assign accept_en = status_ready & ~sweep_busy & ~quiesce_reg & rst_n;
   assign lrn_clear = lrn_clear_reg;
@@ -556,6 +600,7 @@ module atc_regs #(
       maint_addr_lo_reg <= {REG_W{1'b0}};
       maint_addr_hi_reg <= {REG_W{1'b0}};
       maint_count_reg <= {REG_W{1'b0}};
+      maint_start_reg <= 1'b0;
       ecc_corr_reg <= {CNT_W{1'b0}};
       ecc_uncorr_reg <= {CNT_W{1'b0}};
       err_valid_reg <= 1'b0;
@@ -589,6 +634,7 @@ module atc_regs #(
       maint_addr_lo_reg <= maint_addr_lo_next;
       maint_addr_hi_reg <= maint_addr_hi_next;
       maint_count_reg <= maint_count_next;
+      maint_start_reg <= maint_start_next;
       ecc_corr_reg <= ecc_corr_next;
       ecc_uncorr_reg <= ecc_uncorr_next;
       err_valid_reg <= err_valid_next;

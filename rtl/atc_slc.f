@@ -20,4 +20,5 @@ rtl/atc_wbb.v
 rtl/atc_memif.v
 rtl/atc_resp.v
 rtl/atc_regs.v
+rtl/atc_maint.v
 rtl/atc_slc.v

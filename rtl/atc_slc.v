@@ -146,11 +146,27 @@ module atc_slc #(
   wire [     CLASSES*7-1:0] lrn_pd;
   wire                      s3_draw;
 
-  // Maintenance and init requests into the arbiter
+  // Maintenance and sweep requests into the arbiter
   wire                      maint_req_valid;
   wire                      maint_req_ready;
   wire [          OP_W-1:0] maint_req_op;
   wire [       LADDR_W-1:0] maint_req_laddr;
+  wire [         IDX_W-1:0] maint_req_idx;
+  wire                      sweep_req_valid;
+  wire                      sweep_req_ready;
+  wire [          OP_W-1:0] sweep_req_op;
+  wire [       LADDR_W-1:0] sweep_req_laddr;
+
+  // Maintenance command
+  wire                      maint_start;
+  wire [               1:0] maint_op;
+  wire                      maint_range;
+  wire [         WAY_W-1:0] maint_way;
+  wire [              15:0] maint_set;
+  wire [       LADDR_W-1:0] maint_laddr;
+  wire [              31:0] maint_count;
+  wire                      maint_busy;
+  wire                      maint_done;
 
   // Issue into S1
   wire                      iss_valid;
@@ -297,6 +313,7 @@ module atc_slc #(
   wire                      pipe_idle;
   wire                      mshr_idle;
   wire                      wbb_idle;
+  wire [   WBB_ENTRIES-1:0] wbb_valid;
 
   wire                      hold_release;
 
@@ -331,6 +348,7 @@ module atc_slc #(
       .maint_req_ready  (maint_req_ready),
       .maint_req_op     (maint_req_op),
       .maint_req_laddr  (maint_req_laddr),
+      .maint_req_idx    (maint_req_idx),
       .inst_req         (inst_req),
       .inst_req_idx     (inst_req_idx),
       .inst_grant_valid (inst_grant_valid),
@@ -599,7 +617,8 @@ module atc_slc #(
       .wbb_freed      (wbb_freed),
       .wb_err_evt     (wb_err_evt),
       .wb_err_laddr   (wb_err_laddr),
-      .wbb_idle       (wbb_idle)
+      .wbb_idle       (wbb_idle),
+      .wbb_valid      (wbb_valid)
   );
 
   // Memory manager
@@ -754,10 +773,19 @@ module atc_slc #(
       .inject_double   (inject_double),
       .inject_word     (inject_word),
       .inject_done     (inject_done),
-      .maint_req_valid (maint_req_valid),
-      .maint_req_ready (maint_req_ready),
-      .maint_req_op    (maint_req_op),
-      .maint_req_laddr (maint_req_laddr),
+      .maint_req_valid (sweep_req_valid),
+      .maint_req_ready (sweep_req_ready),
+      .maint_req_op    (sweep_req_op),
+      .maint_req_laddr (sweep_req_laddr),
+      .maint_start     (maint_start),
+      .maint_op        (maint_op),
+      .maint_range     (maint_range),
+      .maint_way       (maint_way),
+      .maint_set       (maint_set),
+      .maint_laddr     (maint_laddr),
+      .maint_count     (maint_count),
+      .maint_busy      (maint_busy),
+      .maint_done      (maint_done),
       .s3_valid        (s3_valid),
       .s3_op           (s3_op),
       .s3_cls          (s3_cls),
@@ -774,6 +802,39 @@ module atc_slc #(
       .pipe_idle       (pipe_idle),
       .mshr_idle       (mshr_idle),
       .wbb_idle        (wbb_idle)
+  );
+
+  // Clean and invalidate engine, between the sweeps and the arbiter
+  atc_maint #(
+      .SET_W(SET_W)
+  ) u_maint (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .maint_start    (maint_start),
+      .maint_op       (maint_op),
+      .maint_range    (maint_range),
+      .maint_way      (maint_way),
+      .maint_set      (maint_set),
+      .maint_laddr    (maint_laddr),
+      .maint_count    (maint_count),
+      .maint_busy     (maint_busy),
+      .maint_done     (maint_done),
+      .sweep_req_valid(sweep_req_valid),
+      .sweep_req_ready(sweep_req_ready),
+      .sweep_req_op   (sweep_req_op),
+      .sweep_req_laddr(sweep_req_laddr),
+      .maint_req_valid(maint_req_valid),
+      .maint_req_ready(maint_req_ready),
+      .maint_req_op   (maint_req_op),
+      .maint_req_laddr(maint_req_laddr),
+      .maint_req_idx  (maint_req_idx),
+      .s3_valid       (s3_valid),
+      .s3_op          (s3_op),
+      .s3_laddr       (s3_laddr),
+      .s3_kind        (s3_kind),
+      .wbb_valid      (wbb_valid),
+      .wb_done_valid  (wb_done_valid),
+      .wb_done_idx    (wb_done_idx)
   );
 
 endmodule

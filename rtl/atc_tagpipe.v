@@ -88,6 +88,14 @@ module atc_tagpipe #(
   localparam LEADER_W = SET_W - 5;
   localparam PD_W = 7;
 
+  // Maintenance lookup index. A set/way lookup carries its operation in
+  // [5:4] and the way in [3:0]. A range lookup has zero in [5:4] and its
+  // operation in [1:0]. Operation bit 0 cleans and bit 1 invalidates.
+  localparam MAINT_OP_W = 2;
+  localparam MAINT_SETWAY_LSB = 4;
+  localparam MAINT_CLEAN_BIT = 0;
+  localparam MAINT_INVAL_BIT = 1;
+
   /* verilator lint_off UNUSED */
   // The newest matching entry and its fill state matter only once lookups
   // that find their line in the write-back buffer are filled from it. For
@@ -237,6 +245,7 @@ module atc_tagpipe #(
   reg do_merge;
   reg do_bypass;
   reg do_install;
+  reg do_maint;
   reg do_init;
   reg do_state;
   reg lookup_done;
@@ -249,6 +258,17 @@ module atc_tagpipe #(
   reg tag_wr_en;
   reg [ENTRY_W-1:0] entry;
   integer w;
+
+  // Maintenance
+  reg maint_range;
+  reg [MAINT_OP_W-1:0] maint_op;
+  reg [WAY_W-1:0] maint_way;
+  reg [WAYS-1:0] maint_target;
+  reg maint_present;
+  reg maint_pending;
+  reg maint_write_back;
+  reg maint_clear;
+  reg [TAG_W-1:0] maint_tag;
 
   // S1
   assign inst_lk_idx = iss_idx[MSHR_W-1:0];
@@ -424,6 +444,27 @@ module atc_tagpipe #(
     end
   end
 
+  // Maintenance target
+  // A range lookup acts on the way its line hits and waits while the line is
+  // in an MSHR. A set/way lookup acts on the named way and waits while that
+  // way is reserved for a fill. Neither looks at the write-back buffer CAM.
+  always @* begin
+    maint_range = s3_idx_reg[IDX_W-1:MAINT_SETWAY_LSB] == {(IDX_W - MAINT_SETWAY_LSB) {1'b0}};
+    maint_op = maint_range ? s3_idx_reg[MAINT_OP_W-1:0] : s3_idx_reg[IDX_W-1:MAINT_SETWAY_LSB];
+    maint_way = maint_range ? hit_way : s3_idx_reg[WAY_W-1:0];
+    maint_tag = {TAG_W{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      maint_target[w] = maint_range ? hit_ways[w] : (s3_idx_reg[WAY_W-1:0] == w[WAY_W-1:0]);
+      if (maint_target[w]) begin
+        maint_tag = maint_tag | row_c[w*ENTRY_W+:TAG_W];
+      end
+    end
+    maint_present = |(maint_target & valid_ways);
+    maint_pending = maint_range ? mshr_hit_c : |(maint_target & pend_c);
+    maint_write_back = maint_op[MAINT_CLEAN_BIT] & (|(maint_target & valid_ways & dirty_ways));
+    maint_clear = maint_op[MAINT_INVAL_BIT] & maint_present;
+  end
+
   // Decision
   always @* begin
     mshr_ok = mshr_free_valid & mshr_alloc_ok[s3_cls_reg];
@@ -467,6 +508,13 @@ module atc_tagpipe #(
       OP_INSTALL: begin
         kind = KIND_INSTALL;
       end
+      OP_MAINT: begin
+        if (maint_pending || (maint_write_back && !wbb_ok)) begin
+          kind = KIND_RETURN;
+        end else begin
+          kind = KIND_OTHER;
+        end
+      end
       default: begin
         kind = KIND_OTHER;
       end
@@ -478,6 +526,7 @@ module atc_tagpipe #(
     do_merge = s3_valid_reg & (kind == KIND_MERGE);
     do_bypass = s3_valid_reg & (kind == KIND_BYPASS);
     do_install = s3_valid_reg & (kind == KIND_INSTALL);
+    do_maint = s3_valid_reg & (s3_op_reg == OP_MAINT) & (kind == KIND_OTHER);
     do_init = s3_valid_reg & (s3_op_reg == OP_INIT);
     do_state = s3_valid_reg & (s3_op_reg == OP_STATE);
     inst_write = do_install & ~s3_inst_bypass_reg & (s3_inst_resp == RESP_OKAY);
@@ -515,6 +564,8 @@ module atc_tagpipe #(
       s3_way = mshr_way_c;
     end else if (do_install && !s3_inst_bypass_reg) begin
       s3_way = s3_inst_way_reg;
+    end else if (do_maint && maint_present) begin
+      s3_way = maint_way;
     end
 
     s3_mshr = {MSHR_W{1'b0}};
@@ -524,9 +575,16 @@ module atc_tagpipe #(
       s3_mshr = mshr_idx_c;
     end
 
-    s3_evict = (do_alloc | do_full) & victim_valid;
-    s3_evict_dirty = (do_alloc | do_full) & victim_dirty;
-    s3_evict_laddr = s3_evict ? {victim_tag, s3_set} : {LADDR_W{1'b0}};
+    // A maintenance lookup reports an invalidated line as evicted and a
+    // cleaned line as dirty, and the two may come alone or together.
+    s3_evict = ((do_alloc | do_full) & victim_valid) | (do_maint & maint_clear);
+    s3_evict_dirty = ((do_alloc | do_full) & victim_dirty) | (do_maint & maint_write_back);
+    s3_evict_laddr = {LADDR_W{1'b0}};
+    if (do_maint && (maint_clear || maint_write_back)) begin
+      s3_evict_laddr = {maint_tag, s3_set};
+    end else if ((do_alloc || do_full) && victim_valid) begin
+      s3_evict_laddr = {victim_tag, s3_set};
+    end
     s3_wbb_idx = (s3_evict_dirty || (do_bypass && s3_op_reg == OP_WRITE)) ?
         wbb_free_idx : {WBB_W{1'b0}};
   end
@@ -548,12 +606,22 @@ module atc_tagpipe #(
       if (do_hit && s3_op_reg == OP_WRITE && hit_ways[w]) begin
         entry[DIRTY_BIT] = 1'b1;
       end
+      if (do_maint && maint_target[w]) begin
+        if (maint_write_back) begin
+          entry[DIRTY_BIT] = 1'b0;
+        end
+        if (maint_clear) begin
+          entry[VALID_BIT] = 1'b0;
+          entry[DIRTY_BIT] = 1'b0;
+        end
+      end
       if (inst_write && inst_onehot[w]) begin
         entry = {1'b1, s3_inst_dirty, s3_tag};
       end
       row_new[w*ENTRY_W+:ENTRY_W] = entry;
     end
-    tag_wr_en = do_init | do_alloc | do_full | inst_write | (do_hit & (s3_op_reg == OP_WRITE));
+    tag_wr_en = do_init | do_alloc | do_full | inst_write | (do_hit & (s3_op_reg == OP_WRITE)) |
+        (do_maint & (maint_write_back | maint_clear));
   end
 
   // Effects recorded for the next operation
@@ -581,7 +649,12 @@ module atc_tagpipe #(
     if (do_install && !s3_inst_bypass_reg) begin
       prev_pend_clr_next = inst_onehot;
     end
-    if (s3_evict_dirty) begin
+    if (do_maint && maint_clear) begin
+      prev_tag_clr_next = maint_target;
+    end
+    if (do_maint && maint_write_back) begin
+      prev_wbb_victim_next = maint_target;
+    end else if (s3_evict_dirty) begin
       prev_wbb_victim_next = victim;
     end
     prev_init_next = do_init;

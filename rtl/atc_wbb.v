@@ -59,7 +59,8 @@ module atc_wbb (
     output reg        wbb_freed,
     output reg        wb_err_evt,
     output reg [38:0] wb_err_laddr,
-    output reg        wbb_idle
+    output reg        wbb_idle,
+    output reg [15:0] wbb_valid
 );
 
   // Only part of the shared constants is used here
@@ -185,7 +186,8 @@ module atc_wbb (
       wbb_alloc_ok[c] = count_reg[c] < cfg_wb_cap;
     end
 
-    wbb_idle = ~|valid_reg;
+    wbb_idle  = ~|valid_reg;
+    wbb_valid = valid_reg;
   end
 
   // Oldest issuable entry

@@ -14,6 +14,7 @@ module atc_frontend_chk (
     input logic        maint_req_valid,
     input logic        maint_req_ready,
     input logic [ 2:0] maint_req_op,
+    input logic [ 5:0] maint_req_idx,
     input logic [15:0] inst_req,
     input logic [79:0] inst_req_idx,
     input logic        inst_grant_valid,
@@ -172,10 +173,11 @@ module atc_frontend_chk (
   // Return queues and credits
   a_ret_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_valid && s3_kind == KIND_RETURN |-> !ret_full[s3_cls]);
+      s3_valid && s3_kind == KIND_RETURN && s3_op != OP_MAINT |-> !ret_full[s3_cls]);
   a_ret_op :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_valid && s3_kind == KIND_RETURN |-> s3_op == OP_READ || s3_op == OP_WRITE);
+      s3_valid && s3_kind == KIND_RETURN |->
+          s3_op == OP_READ || s3_op == OP_WRITE || s3_op == OP_MAINT);
   a_credit_range :
   assert property (@(posedge clk) disable iff (!rst_n) dwq_credits <= DWQ_DEPTH);
   a_credit_take :
@@ -202,6 +204,8 @@ module atc_frontend_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       maint_req_valid && maint_req_ready |=> iss_valid && iss_op == $past(
       maint_req_op
+  ) && iss_idx == $past(
+      maint_req_idx
   ));
   a_init_alone :
   assert property (@(posedge clk) disable iff (!rst_n)

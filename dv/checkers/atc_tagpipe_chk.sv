@@ -94,6 +94,7 @@ module atc_tagpipe_chk #(
   endfunction
 
   logic lookup;
+  logic maint;
   logic completed;
   logic takes_mshr;
   logic takes_wbb;
@@ -107,6 +108,7 @@ module atc_tagpipe_chk #(
   assign takes_wbb = s3_valid && (s3_evict_dirty || (s3_kind == KIND_BYPASS && s3_op == OP_WRITE));
   assign victim_kind = s3_valid && (s3_kind == KIND_ALLOC || s3_kind == KIND_FULL_WRITE);
   assign completed = lookup && s3_kind != KIND_RETURN;
+  assign maint = s3_valid && s3_op == OP_MAINT && s3_kind == KIND_OTHER;
   assign policy_rrip = cfg_policy == POLICY_SRRIP || cfg_policy == POLICY_BRRIP ||
       cfg_policy == POLICY_DRRIP;
   assign policy_brrip_draws = cfg_policy == POLICY_BRRIP || cfg_policy == POLICY_DRRIP;
@@ -152,8 +154,11 @@ module atc_tagpipe_chk #(
 
   a_other_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_valid && (s3_op == OP_INIT || s3_op == OP_STATE || s3_op == OP_MAINT) |->
-          s3_kind == KIND_OTHER);
+      s3_valid && (s3_op == OP_INIT || s3_op == OP_STATE) |-> s3_kind == KIND_OTHER);
+
+  a_maint_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_op == OP_MAINT |-> s3_kind == KIND_OTHER || s3_kind == KIND_RETURN);
 
   a_state_row_keeps_tags :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -194,15 +199,38 @@ module atc_tagpipe_chk #(
       takes_wbb |-> wbb_free_valid && wbb_alloc_ok[s3_cls] && s3_wbb_idx == wbb_free_idx);
 
   a_evict_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_evict |-> victim_kind);
+  assert property (@(posedge clk) disable iff (!rst_n) s3_evict |-> victim_kind || maint);
 
   a_evict_dirty :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_evict_dirty |-> s3_evict);
+  assert property (@(posedge clk) disable iff (!rst_n) s3_evict_dirty |-> s3_evict || maint);
 
   a_evict_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_evict |-> s3_evict_laddr[SET_W-1:0] == s3_laddr[SET_W-1:0] &&
-                   s3_evict_laddr != s3_laddr);
+      s3_evict && victim_kind |-> s3_evict_laddr[SET_W-1:0] == s3_laddr[SET_W-1:0] &&
+                                  s3_evict_laddr != s3_laddr);
+
+  // Maintenance acts on one line of its set, in place
+  a_maint_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint && (s3_evict || s3_evict_dirty) |->
+          s3_evict_laddr[SET_W-1:0] == s3_laddr[SET_W-1:0] && valid_ways[s3_way]);
+
+  a_maint_range_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint && s3_idx[5:4] == 2'b00 && (s3_evict || s3_evict_dirty) |->
+          s3_evict_laddr == s3_laddr && hit_ways[s3_way]);
+
+  a_maint_setway_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint && s3_idx[5:4] != 2'b00 && (s3_evict || s3_evict_dirty) |-> s3_way == s3_idx[3:0]);
+
+  a_maint_no_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_op == OP_MAINT |-> !state_wr_en && !s3_draw && s3_mshr == '0);
+
+  a_maint_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_op == OP_MAINT && s3_kind == KIND_RETURN |-> !tag_wr_en);
 
   // Returned operations leave the rows alone. A bypass writes no tag, and
   // only PDP ageing writes its state row.
