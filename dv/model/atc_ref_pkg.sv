@@ -44,5 +44,6 @@ package atc_ref_pkg;
   `include "atc_ref_policy.svh"
   `include "atc_ref_model.svh"
   `include "atc_scoreboard.svh"
+  `include "atc_ref_maint.svh"
 
 endpackage

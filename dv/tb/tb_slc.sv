@@ -10,6 +10,7 @@ module tb_slc #(
   import atc_tb_pkg::*;
   import atc_tb_tests_pkg::*;
   import atc_tb_directed_pkg::*;
+  import atc_tb_maint_pkg::*;
 
   logic clk = 1'b0;
 
@@ -125,7 +126,7 @@ module tb_slc #(
   assign bus.s3_inst_resp = dut.s3_inst_resp;
 
   atc_env   env;
-  atc_directed_tests tests;
+  atc_maint_tests tests;
 
   initial begin
     string name;
