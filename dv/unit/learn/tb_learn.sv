@@ -305,9 +305,10 @@ module tb_learn #(
     return set;
   endfunction
 
-  // Classes 6 and 9 cycle four lines of one row in runs, which puts a
-  // quarter of their reuses far out and gives distances above 16. Class 8
-  // keeps three hot lines and one cold one, for distances of 64 and more.
+  // Classes 6 and 9 cycle four lines of one row in runs. The first access
+  // of each run is a reuse at about three run lengths, which gives distances
+  // above 16. Class 8 keeps three hot lines and one cold one, for distances
+  // of 64 and more.
   int run_len[CLASSES];
   int run_left[CLASSES];
   int run_line[CLASSES];
