@@ -1,5 +1,6 @@
 dv/checkers/atc_data_chk.sv
 dv/checkers/atc_frontend_chk.sv
+dv/checkers/atc_learn_chk.sv
 dv/checkers/atc_maint_chk.sv
 dv/checkers/atc_memif_chk.sv
 dv/checkers/atc_mshr_chk.sv
