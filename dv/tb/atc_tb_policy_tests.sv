@@ -532,6 +532,7 @@ class atc_policy_tests extends atc_tests;
     longint loaded_hits;
     longint streamer_before;
     longint streamer_lookups;
+    string stream_kind;
 
     start(1);
     select_policy(policy);
@@ -557,11 +558,14 @@ class atc_policy_tests extends atc_tests;
     while (!env.memory.quiet()) env.wait_cycles(1);
     env.wait_cycles(50);
 
-    // One stimulus for both phases; IDs apart from the streamer's
+    // One stimulus for both phases, with IDs apart from the streamer's.
+    // The protected class asks for about a quarter of the lookup slots: a
+    // streamer at 16 MSHRs and 54 cycles takes near 0.6 of them with its
+    // misses and installs, and the pipeline does one lookup a cycle.
     for (int i = 0; i < reads; i++) begin
       addrs.push_back(any_offset(lines[$urandom_range(lines.size() - 1)]));
       ids.push_back(8'($urandom_range(63)));
-      gaps.push_back($urandom_range(arg("PGAP_MAX", 3), arg("PGAP_MIN", 0)));
+      gaps.push_back($urandom_range(arg("PGAP_MAX", 6), arg("PGAP_MIN", 2)));
     end
 
     // Alone
@@ -616,10 +620,11 @@ class atc_policy_tests extends atc_tests;
     while (streamer_running) env.wait_cycles(1);
     streamer_lookups = env.trace_done[streamer] - streamer_before;
 
+    if (writes) stream_kind = "full-line write";
+    else stream_kind = "read miss";
     $display(
         "isolation: %s, %s streamer (MAX %0d), memory latency 54: protected class hits alone %0d, with the streamer %0d of %0d reads",
-        policy_name(policy), writes ? "full-line write" : "read miss", streamer_max, alone_hits,
-        loaded_hits, reads);
+        policy_name(policy), stream_kind, streamer_max, alone_hits, loaded_hits, reads);
     $display(
         "isolation: hit latency AR to R, alone p50 %0d p99 %0d max %0d, with the streamer p50 %0d p99 %0d max %0d cycles (limit 16 at p99)",
         percentile(alone, 50), percentile(alone, 99), percentile(alone, 100), percentile(loaded, 50),
