@@ -338,9 +338,9 @@ package atc_tb_maint_pkg;
       for (int i = 0; i < 10; i++) begin
         lines.push_back(fresh_line(set));
         case (i % 3)
-          0: exact_op(1, any_offset(lines[i]), cls, random_line(), partial_strobe(), req);
+          0: exact_op(1, any_offset(lines[i]), cls, ~memory_line(lines[i]), partial_strobe(), req);
           1: exact_op(0, any_offset(lines[i]), cls, 0, 0, req);
-          default: exact_op(1, any_offset(lines[i]), cls, random_line(), '1, req);
+          default: exact_op(1, any_offset(lines[i]), cls, ~memory_line(lines[i]), '1, req);
         endcase
       end
       wait_memory_quiet();
