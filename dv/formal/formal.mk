@@ -1,0 +1,24 @@
+# Formal proofs of the order structures. Included from the top-level Makefile.
+# Each entry is a .sby file and one of its tasks; every task must end in PASS.
+
+SBY ?= sby
+BUILD ?= build
+FORMAL_DIR := $(abspath $(BUILD))/formal
+FORMAL_JOBS := fe_order:prove fe_order:cover wbb:bmc wbb:cover
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@status=0; for job in $(FORMAL_JOBS); do \
+	  file=$${job%%:*}; task=$${job##*:}; dir=$(FORMAL_DIR)/$${file}_$${task}; \
+	  start=$$(date +%s); \
+	  if (cd dv/formal && $(SBY) -f -d $$dir $$file.sby $$task > $$dir.log 2>&1); then \
+	    result=PASS; \
+	  else \
+	    result="FAIL (see $$dir.log)"; status=1; \
+	  fi; \
+	  echo "formal: $$file $$task $$result [$$(( $$(date +%s) - start )) s]"; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "formal: passed"; else echo "formal: FAILED"; fi; \
+	exit $$status
