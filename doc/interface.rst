@@ -302,6 +302,35 @@ not installed: every read waiting for it gets SLVERR and every write merged
 into it gets SLVERR, and ``IRQ_STATUS.FILL_ERR`` is set. A write-back answered
 with an error sets ``IRQ_STATUS.WB_ERR``.
 
+A dirty victim with an uncorrectable word is still written back (its read
+counts in ``ECC_UNCORR``), and memory then stores the bad word under good
+check bits. Its line is put into the poison table so that the bad data never
+comes back as OKAY. The line of a write-back that memory answers with an error
+goes into the table too, because memory now holds stale data. The table holds
+8 lines. A listed line is not in the cache, since it was just evicted, so its
+next read or partial write misses and its fill is treated like a failed fill.
+The line is not installed, every read waiting for it gets SLVERR and every
+write merged into it gets SLVERR. The rule holds from the eviction on,
+because until the write-back's B the line sits in the write-back buffer and
+every access to it waits.
+
+For example, a dirty line A is evicted while one of its words is
+uncorrectable. The eviction completes normally, the write-back goes out, and
+the lowest free table entry now holds A (read through ``POISON_IDX`` and
+``POISON_ADDR_LO``/``HI``). A read of A misses, fetches A from memory and is
+answered SLVERR, and so is every later read of A until the entry is removed.
+
+An entry is removed when a write with all 64 strobes set completes on its
+line as a hit, a full write or a bypass, because that write leaves good data
+behind, or when software writes 1 to ``POISON_CLEAR`` with ``POISON_IDX``
+selecting the entry. A line that is listed already is not added twice. If a
+line is reported in the same cycle as its entry is cleared, the entry stays.
+When all 8 entries are valid a further line is not listed. It is counted in
+``POISON_LOST`` and ``IRQ_STATUS.POISON_LOST`` is set. Reads of a lost line
+can return its bad data with OKAY, so software should treat ``POISON_LOST`` as
+data loss. A new line takes the lowest free entry, and two lines reported in
+one cycle take the two lowest.
+
 Errors can be injected for test through ``ERR_INJECT``: the next line written
 into the data array (by a write, a full write or a fill) stores word
 ``WORD`` with data bit 0 flipped (single) or data bits 0 and 1 flipped
@@ -407,9 +436,21 @@ Offset        Name               Access  Reset     Fields
 0x04C         ERR_ADDR_HI        RO      0         [15:0] address bits [47:32],
                                                     [31] VALID (write 1 to
                                                     ERR_ADDR_HI clears)
+0x054         POISON_LOST        RW      0         poisoned lines not listed
+                                                    because the table was full
+                                                    (write clears)
 0x058         ERR_INJECT         RW      0         [0] SINGLE, [1] DOUBLE,
                                                     [6:4] WORD; SINGLE and
                                                     DOUBLE clear when used
+0x060         POISON_IDX         RW      0         [2:0] poison table entry
+                                                    shown in POISON_ADDR and
+                                                    cleared by POISON_CLEAR
+0x064         POISON_ADDR_LO     RO      0         [31:0] address bits of the
+                                                    selected entry's line
+0x068         POISON_ADDR_HI     RO      0         [15:0] address bits [47:32],
+                                                    [31] VALID
+0x06C         POISON_CLEAR       WO      0         [0] write 1 to clear the
+                                                    selected entry; reads zero
 0x100 + 4c    WAY_MASK[c]        RW      0xFFFF    [15:0] ways class c may
                                                     allocate in
 0x140 + 4c    MSHR_QUOTA[c]      RW      see text  [5:0] RESERVE (reset 1),

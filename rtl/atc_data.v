@@ -62,7 +62,11 @@ module atc_data #(
     // ECC events
     output wire        ecc_corr_evt,
     output wire        ecc_uncorr_evt,
-    output wire [38:0] ecc_err_laddr
+    output wire [38:0] ecc_err_laddr,
+
+    // Dirty victim written back with an uncorrectable word
+    output wire        victim_uncorr_evt,
+    output wire [38:0] victim_uncorr_laddr
 );
 
   // Only part of the shared constants is used here
@@ -529,6 +533,10 @@ module atc_data #(
     d4_wdata_reg     <= d4_wdata_next;
     d4_wstrb_reg     <= d4_wstrb_next;
   end
+
+  // Dirty victims with an uncorrectable word, for the poison table
+  assign victim_uncorr_evt = d4_flags_reg[F_VICTIM] && |d4_bad_reg;
+  assign victim_uncorr_laddr = d4_err_laddr_reg;
 
   // D4 merge, re-encode and push
 

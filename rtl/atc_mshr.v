@@ -40,6 +40,7 @@ module atc_mshr #(
     input wire [  5:0] s3_idx,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [  2:0] s3_kind,
+    input wire         s3_full,
     input wire [  3:0] s3_way,
     input wire [  4:0] s3_mshr,
     input wire [511:0] wdb_rd_data,
@@ -79,7 +80,18 @@ module atc_mshr #(
     output wire        fill_err_evt,
     output wire [38:0] fill_err_laddr,
     output wire        mshr_freed,
-    output wire        mshr_idle
+    output wire        mshr_idle,
+
+    // Poison table
+    input  wire        victim_uncorr_evt,
+    input  wire [38:0] victim_uncorr_laddr,
+    input  wire        wb_err_evt,
+    input  wire [38:0] wb_err_laddr,
+    input  wire [ 2:0] poison_idx,
+    input  wire        poison_clear,
+    output wire        poison_valid,
+    output wire [38:0] poison_laddr,
+    output wire [ 1:0] poison_lost
 );
 
   // Only part of the shared constants is used in this module
@@ -123,12 +135,14 @@ module atc_mshr #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [           MSHRS-1:0] entry_complete;
   wire [         MSHRS*2-1:0] entry_status;
+  wire [         MSHRS*2-1:0] entry_fill_status;
   wire [           MSHRS-1:0] entry_granted;
   wire [           MSHRS-1:0] entry_dirty;
   wire [    MSHRS*LINE_W-1:0] entry_line;
   wire [           MSHRS-1:0] entry_free;
 
   wire                        fill_req_fire;
+  wire                        s3_poisoned;
 
   genvar m;
   generate
@@ -144,6 +158,8 @@ module atc_mshr #(
           .alloc_cls     (s3_cls),
           .alloc_way     (s3_way),
           .alloc_bypass  (s3_kind == KIND_BYPASS),
+          .alloc_poison  (s3_poisoned),
+          .poison_en     (s3_merge & target & s3_poisoned),
           .read_en       (s3_join & target & (s3_op == OP_READ)),
           .write_en      (s3_join & target & (s3_op == OP_WRITE)),
           .write_data    (wdb_rd_data),
@@ -166,6 +182,7 @@ module atc_mshr #(
           .beats         (entry_beats[m*FILL_BEATS+:FILL_BEATS]),
           .complete      (entry_complete[m]),
           .status        (entry_status[m*2+:2]),
+          .fill_status   (entry_fill_status[m*2+:2]),
           .granted       (entry_granted[m]),
           .installed     (entry_installed[m]),
           .waiters       (entry_waiters[m*WAIT_W+:WAIT_W]),
@@ -464,7 +481,7 @@ module atc_mshr #(
   reg               mshr_freed_next;
 
   always @* begin
-    fill_err_evt_next   = fill_valid & fill_resp[1] & ~entry_status[fill_idx*2+1];
+    fill_err_evt_next   = fill_valid & fill_resp[1] & ~entry_fill_status[fill_idx*2+1];
     fill_err_laddr_next = fill_err_laddr_reg;
     if (fill_valid) begin
       fill_err_laddr_next = entry_laddr[fill_idx*LADDR_W+:LADDR_W];
@@ -490,5 +507,123 @@ module atc_mshr #(
   assign fill_err_laddr = fill_err_laddr_reg;
   assign mshr_freed = mshr_freed_reg;
   assign mshr_idle = ~|entry_valid;
+
+  // Poison table
+  // A line enters when a dirty victim with an uncorrectable word is written
+  // back or a write-back gets an error response, and both can arrive in one
+  // cycle. The line is never in a way or an MSHR then, so a later read misses
+  // and its MSHR is marked in S3, which makes the fill fail as a fill error
+  // would. A completed full-line write and software clear entries.
+  localparam POISON_ENTRIES = 8;
+  localparam POISON_W = 3;
+
+  reg  [        POISON_ENTRIES-1:0] poison_valid_reg;
+  reg  [        POISON_ENTRIES-1:0] poison_valid_next;
+  reg  [POISON_ENTRIES*LADDR_W-1:0] poison_laddr_reg;
+  reg  [POISON_ENTRIES*LADDR_W-1:0] poison_laddr_next;
+  reg  [                       1:0] poison_lost_reg;
+  reg  [                       1:0] poison_lost_next;
+
+  reg  [        POISON_ENTRIES-1:0] victim_match;
+  reg  [        POISON_ENTRIES-1:0] wb_match;
+  reg  [        POISON_ENTRIES-1:0] s3_match;
+  reg  [        POISON_ENTRIES-1:0] clear_hit;
+  reg  [        POISON_ENTRIES-1:0] first_free;
+  reg  [        POISON_ENTRIES-1:0] second_free;
+  reg  [        POISON_ENTRIES-1:0] victim_slot;
+  reg  [        POISON_ENTRIES-1:0] wb_slot;
+  wire                              victim_new;
+  wire                              wb_new;
+  wire                              full_write_done;
+
+  always @* begin : poison_match
+    integer e;
+    for (e = 0; e < POISON_ENTRIES; e = e + 1) begin
+      victim_match[e] = poison_valid_reg[e] &&
+          (poison_laddr_reg[e*LADDR_W+:LADDR_W] == victim_uncorr_laddr);
+      wb_match[e] = poison_valid_reg[e] && (poison_laddr_reg[e*LADDR_W+:LADDR_W] == wb_err_laddr);
+      s3_match[e] = poison_valid_reg[e] && (poison_laddr_reg[e*LADDR_W+:LADDR_W] == s3_laddr);
+    end
+  end
+
+  // A line arriving in this cycle counts at once, so an allocation beside
+  // its arrival is marked too
+  assign s3_poisoned = (|s3_match) | (victim_uncorr_evt & (victim_uncorr_laddr == s3_laddr)) |
+      (wb_err_evt & (wb_err_laddr == s3_laddr));
+
+  assign victim_new = victim_uncorr_evt & ~|victim_match;
+  assign wb_new = wb_err_evt & ~|wb_match &
+      ~(victim_uncorr_evt & (victim_uncorr_laddr == wb_err_laddr));
+
+  // Full-line writes that leave good data behind: a hit, an install without
+  // a fill, or a bypass to memory
+  assign full_write_done = s3_valid & (s3_op == OP_WRITE) & s3_full &
+      ((s3_kind == KIND_HIT) | (s3_kind == KIND_FULL_WRITE) | (s3_kind == KIND_BYPASS));
+
+  // Two lowest free entries, taken from the table as it stood at the start of
+  // the cycle
+  always @* begin : poison_free
+    integer e;
+    reg found;
+    first_free = {POISON_ENTRIES{1'b0}};
+    second_free = {POISON_ENTRIES{1'b0}};
+    found = 1'b0;
+    for (e = 0; e < POISON_ENTRIES; e = e + 1) begin
+      if (!poison_valid_reg[e]) begin
+        if (!found) begin
+          first_free[e] = 1'b1;
+        end else if (second_free == {POISON_ENTRIES{1'b0}}) begin
+          second_free[e] = 1'b1;
+        end
+        found = 1'b1;
+      end
+    end
+  end
+
+  always @* begin : poison_update
+    integer e;
+    victim_slot = victim_new ? first_free : {POISON_ENTRIES{1'b0}};
+    wb_slot = wb_new ? (victim_new ? second_free : first_free) : {POISON_ENTRIES{1'b0}};
+    poison_lost_next = {1'b0, victim_new & ~|first_free} +
+        {1'b0, wb_new & ~|(victim_new ? second_free : first_free)};
+
+    for (e = 0; e < POISON_ENTRIES; e = e + 1) begin
+      clear_hit[e] = (poison_clear && (poison_idx == e[POISON_W-1:0])) ||
+          (full_write_done && s3_match[e]);
+    end
+
+    // A line that is poisoned again in the cycle it is cleared stays listed
+    poison_valid_next = (poison_valid_reg & ~clear_hit) | victim_slot | wb_slot |
+        (victim_uncorr_evt ? victim_match : {POISON_ENTRIES{1'b0}}) |
+        (wb_err_evt ? wb_match : {POISON_ENTRIES{1'b0}});
+
+    poison_laddr_next = poison_laddr_reg;
+    for (e = 0; e < POISON_ENTRIES; e = e + 1) begin
+      if (victim_slot[e]) begin
+        poison_laddr_next[e*LADDR_W+:LADDR_W] = victim_uncorr_laddr;
+      end
+      if (wb_slot[e]) begin
+        poison_laddr_next[e*LADDR_W+:LADDR_W] = wb_err_laddr;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      poison_valid_reg <= {POISON_ENTRIES{1'b0}};
+      poison_lost_reg  <= 2'd0;
+    end else begin
+      poison_valid_reg <= poison_valid_next;
+      poison_lost_reg  <= poison_lost_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    poison_laddr_reg <= poison_laddr_next;
+  end
+
+  assign poison_valid = poison_valid_reg[poison_idx];
+  assign poison_laddr = poison_laddr_reg[poison_idx*LADDR_W+:LADDR_W];
+  assign poison_lost  = poison_lost_reg;
 
 endmodule

@@ -14,6 +14,8 @@ module atc_mshr_entry (
     input wire [  3:0] alloc_cls,
     input wire [  3:0] alloc_way,
     input wire         alloc_bypass,
+    input wire         alloc_poison,
+    input wire         poison_en,
     input wire         read_en,
     input wire         write_en,
     input wire [511:0] write_data,
@@ -39,6 +41,7 @@ module atc_mshr_entry (
     output wire [  1:0] beats,
     output wire         complete,
     output wire [  1:0] status,
+    output wire [  1:0] fill_status,
     output wire         granted,
     output wire         installed,
     output wire [  6:0] waiters,
@@ -69,6 +72,8 @@ module atc_mshr_entry (
   reg  [FILL_BEATS-1:0] beats_next;
   reg  [           1:0] status_reg;
   reg  [           1:0] status_next;
+  reg                   poison_reg;
+  reg                   poison_next;
   reg                   granted_reg;
   reg                   granted_next;
   reg                   installed_reg;
@@ -105,6 +110,7 @@ module atc_mshr_entry (
     granted_next = granted_reg | grant_en;
     installed_next = installed_reg | install_en;
     waiters_next = waiters_step;
+    poison_next = poison_reg | poison_en;
 
     if (fill_en) begin
       beats_next[fill_beat] = 1'b1;
@@ -123,6 +129,7 @@ module atc_mshr_entry (
       fill_requested_next = 1'b0;
       beats_next = {FILL_BEATS{1'b0}};
       status_next = RESP_OKAY;
+      poison_next = alloc_poison;
       granted_next = 1'b0;
       installed_next = 1'b0;
       waiters_next = {{(WAIT_W - 1) {1'b0}}, read_en};
@@ -165,6 +172,7 @@ module atc_mshr_entry (
       fill_requested_reg <= 1'b0;
       beats_reg <= {FILL_BEATS{1'b0}};
       status_reg <= RESP_OKAY;
+      poison_reg <= 1'b0;
       granted_reg <= 1'b0;
       installed_reg <= 1'b0;
       waiters_reg <= {WAIT_W{1'b0}};
@@ -174,6 +182,7 @@ module atc_mshr_entry (
       fill_requested_reg <= fill_requested_next;
       beats_reg <= beats_next;
       status_reg <= status_next;
+      poison_reg <= poison_next;
       granted_reg <= granted_next;
       installed_reg <= installed_next;
       waiters_reg <= waiters_next;
@@ -201,7 +210,9 @@ module atc_mshr_entry (
   assign fill_requested = fill_requested_reg;
   assign beats = beats_reg;
   assign complete = &beats_reg;
-  assign status = status_reg;
+  // A poisoned line answers SLVERR unless its fill failed with DECERR
+  assign status = (poison_reg && !status_reg[1]) ? RESP_SLVERR : status_reg;
+  assign fill_status = status_reg;
   assign granted = granted_reg;
   assign installed = installed_reg;
   assign waiters = waiters_reg;

@@ -78,6 +78,13 @@ module atc_regs #(
     input wire        fill_err_evt,
     input wire [38:0] fill_err_laddr,
 
+    // Poison table
+    output wire [ 2:0] poison_idx,
+    output wire        poison_clear,
+    input  wire        poison_valid,
+    input  wire [38:0] poison_laddr,
+    input  wire [ 1:0] poison_lost,
+
     // Idle flags
     input wire front_idle,
     input wire pipe_idle,
@@ -120,7 +127,12 @@ module atc_regs #(
   localparam [APB_ADDR_W-1:0] ADDR_ECC_UNCORR = 12'h044;
   localparam [APB_ADDR_W-1:0] ADDR_ERR_ADDR_LO = 12'h048;
   localparam [APB_ADDR_W-1:0] ADDR_ERR_ADDR_HI = 12'h04C;
+  localparam [APB_ADDR_W-1:0] ADDR_POISON_LOST = 12'h054;
   localparam [APB_ADDR_W-1:0] ADDR_ERR_INJECT = 12'h058;
+  localparam [APB_ADDR_W-1:0] ADDR_POISON_IDX = 12'h060;
+  localparam [APB_ADDR_W-1:0] ADDR_POISON_ADDR_LO = 12'h064;
+  localparam [APB_ADDR_W-1:0] ADDR_POISON_ADDR_HI = 12'h068;
+  localparam [APB_ADDR_W-1:0] ADDR_POISON_CLEAR = 12'h06C;
   // Register arrays, selected by paddr[11:6]
   localparam [5:0] PAGE_WAY_MASK = 6'h04;
   localparam [5:0] PAGE_MSHR_QUOTA = 6'h05;
@@ -154,6 +166,8 @@ module atc_regs #(
   localparam IRQ_ECC_UNCORR = 2;
   localparam IRQ_FILL_ERR = 3;
   localparam IRQ_WB_ERR = 4;
+  localparam IRQ_POISON_LOST = 5;
+  localparam POISON_W = 3;
   localparam [EPS_W-1:0] EPSILON_RESET = 2'd1;
   localparam [CAP_W-1:0] WB_CAP_RESET = 5'd8;
   localparam [CAP_W-1:0] WB_CAP_LIMIT = 5'd16;
@@ -238,6 +252,12 @@ module atc_regs #(
   reg                             inject_double_next;
   reg     [                  2:0] inject_word_reg;
   reg     [                  2:0] inject_word_next;
+  reg     [            CNT_W-1:0] poison_lost_reg;
+  reg     [            CNT_W-1:0] poison_lost_next;
+  reg     [         POISON_W-1:0] poison_idx_reg;
+  reg     [         POISON_W-1:0] poison_idx_next;
+  reg                             poison_clear_reg;
+  reg                             poison_clear_next;
   reg     [     CLASSES*WAYS-1:0] way_mask_reg;
   reg     [     CLASSES*WAYS-1:0] way_mask_next;
   reg     [  CLASSES*QUOTA_W-1:0] reserve_reg;
@@ -340,6 +360,17 @@ module atc_regs #(
           read_data[1] = inject_double_reg;
           read_data[WORD_LSB+:3] = inject_word_reg;
         end
+        ADDR_POISON_LOST: read_data = poison_lost_reg;
+        ADDR_POISON_IDX: read_data[POISON_W-1:0] = poison_idx_reg;
+        ADDR_POISON_ADDR_LO:
+        read_data = {
+          poison_laddr[REG_W-SET_LSB-1:0], slice_id & {SLICE_W{poison_valid}}, {OFFSET_W{1'b0}}
+        };
+        ADDR_POISON_ADDR_HI: begin
+          read_data[ADDR_W-REG_W-1:0] = poison_laddr[LADDR_W-1:REG_W-SET_LSB];
+          read_data[VALID_BIT] = poison_valid;
+        end
+        ADDR_POISON_CLEAR: ;
         default: read_ok = 1'b0;
       endcase
     end else if (page_way_mask) begin
@@ -392,7 +423,9 @@ module atc_regs #(
     write_ok = word_aligned & (s_apb_pstrb == 4'hF);
     if (page_fixed) begin
       case (s_apb_paddr)
-        ADDR_ID, ADDR_CONFIG, ADDR_STATUS, ADDR_ERR_ADDR_LO: write_ok = 1'b0;
+        ADDR_ID, ADDR_CONFIG, ADDR_STATUS, ADDR_ERR_ADDR_LO, ADDR_POISON_ADDR_LO,
+            ADDR_POISON_ADDR_HI:
+        write_ok = 1'b0;
         ADDR_CTRL: write_ok = write_ok & ~ctrl_refused;
         ADDR_WB_CAP: write_ok = write_ok & ~wb_cap_refused;
         ADDR_PDP_CFG: write_ok = write_ok & (s_apb_pwdata[31:16] >= EPOCH_MIN);
@@ -425,7 +458,7 @@ module atc_regs #(
   assign irq_events[IRQ_ECC_UNCORR] = ecc_uncorr_evt;
   assign irq_events[IRQ_FILL_ERR] = fill_err_evt;
   assign irq_events[IRQ_WB_ERR] = wb_err_evt;
-  assign irq_events[IRQ_W-1] = 1'b0;
+  assign irq_events[IRQ_POISON_LOST] = |poison_lost;
 
   // Fixed registers
   always @* begin
@@ -490,6 +523,39 @@ module atc_regs #(
       end
     end
   end
+
+  // Poison table access
+  // The clear pulse leaves a cycle after the write, while the index cannot
+  // change yet, because the next APB write commits two cycles later at the
+  // earliest.
+  always @* begin
+    poison_lost_next  = poison_lost_reg + {{(CNT_W - 2) {1'b0}}, poison_lost};
+    poison_idx_next   = poison_idx_reg;
+    poison_clear_next = 1'b0;
+    if (write_commit) begin
+      case (s_apb_paddr)
+        ADDR_POISON_LOST: poison_lost_next = {CNT_W{1'b0}};
+        ADDR_POISON_IDX: poison_idx_next = s_apb_pwdata[POISON_W-1:0];
+        ADDR_POISON_CLEAR: poison_clear_next = s_apb_pwdata[0];
+        default: ;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      poison_lost_reg  <= {CNT_W{1'b0}};
+      poison_idx_reg   <= {POISON_W{1'b0}};
+      poison_clear_reg <= 1'b0;
+    end else begin
+      poison_lost_reg  <= poison_lost_next;
+      poison_idx_reg   <= poison_idx_next;
+      poison_clear_reg <= poison_clear_next;
+    end
+  end
+
+  assign poison_idx   = poison_idx_reg;
+  assign poison_clear = poison_clear_reg;
 
   // Way masks and quotas
   always @* begin

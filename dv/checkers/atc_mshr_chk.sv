@@ -47,7 +47,14 @@ module atc_mshr_chk (
     input logic [ 223:0] entry_waiters,
     input logic [  31:0] entry_free,
     input logic [  95:0] class_cnt_reg,
-    input logic [   5:0] free_cnt_reg
+    input logic [   5:0] free_cnt_reg,
+
+    input logic         victim_uncorr_evt,
+    input logic [ 38:0] victim_uncorr_laddr,
+    input logic         wb_err_evt,
+    input logic [ 38:0] wb_err_laddr,
+    input logic [  7:0] poison_valid_reg,
+    input logic [311:0] poison_laddr_reg
 );
 
   // Only part of the shared constants is used here
@@ -131,6 +138,41 @@ module atc_mshr_chk (
   a_install_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_valid |-> (s3_op == OP_INSTALL) == (s3_kind == KIND_INSTALL));
+
+  // Poison table
+  // The table marks an MSHR only when it allocates or merges, so a line
+  // must never be reported poisoned while an MSHR holds it
+  function automatic bit line_pending(logic [LADDR_W-1:0] laddr);
+    for (int i = 0; i < MSHRS; i++) begin
+      if (entry_cam[i] && entry_laddr[i*LADDR_W+:LADDR_W] == laddr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic poison_duplicate;
+
+  always_comb begin
+    poison_duplicate = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      for (int j = i + 1; j < 8; j++) begin
+        if (poison_valid_reg[i] && poison_valid_reg[j] &&
+            poison_laddr_reg[i*LADDR_W+:LADDR_W] == poison_laddr_reg[j*LADDR_W+:LADDR_W]) begin
+          poison_duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_poison_victim_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) victim_uncorr_evt |-> !line_pending(
+      victim_uncorr_laddr
+  ));
+
+  a_poison_wb_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_err_evt |-> !line_pending(wb_err_laddr));
+
+  a_poison_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !poison_duplicate);
 
   // Allocation and merges
   a_alloc_free_entry :

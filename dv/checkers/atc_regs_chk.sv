@@ -3,28 +3,32 @@
 module atc_regs_chk #(
     parameter int SET_W = 10
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         s_apb_psel,
-    input logic         s_apb_penable,
-    input logic         s_apb_pwrite,
-    input logic [ 11:0] s_apb_paddr,
-    input logic [ 31:0] s_apb_pwdata,
-    input logic [  3:0] s_apb_pstrb,
-    input logic         s_apb_pready,
-    input logic         s_apb_pslverr,
-    input logic         irq,
-    input logic         accept_en,
-    input logic [  2:0] cfg_policy,
-    input logic [ 95:0] cfg_mshr_reserve,
-    input logic [ 95:0] cfg_mshr_max,
-    input logic [  4:0] cfg_wb_cap,
-    input logic         maint_req_valid,
-    input logic         maint_req_ready,
-    input logic [  2:0] maint_req_op,
-    input logic [ 38:0] maint_req_laddr,
-    input logic         s3_valid,
-    input logic [  2:0] s3_op
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_apb_psel,
+    input logic        s_apb_penable,
+    input logic        s_apb_pwrite,
+    input logic [11:0] s_apb_paddr,
+    input logic [31:0] s_apb_pwdata,
+    input logic [ 3:0] s_apb_pstrb,
+    input logic        s_apb_pready,
+    input logic        s_apb_pslverr,
+    input logic        irq,
+    input logic        accept_en,
+    input logic [ 2:0] cfg_policy,
+    input logic [95:0] cfg_mshr_reserve,
+    input logic [95:0] cfg_mshr_max,
+    input logic [ 4:0] cfg_wb_cap,
+    input logic        maint_req_valid,
+    input logic        maint_req_ready,
+    input logic [ 2:0] maint_req_op,
+    input logic [38:0] maint_req_laddr,
+    input logic        s3_valid,
+    input logic [ 2:0] s3_op,
+    input logic [ 2:0] poison_idx,
+    input logic        poison_clear,
+    input logic [ 1:0] poison_lost,
+    input logic [ 5:0] irq_status_reg
 );
 
   localparam int SETS = 1 << SET_W;
@@ -40,9 +44,9 @@ module atc_regs_chk #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      set_issued <= '0;
+      set_issued  <= '0;
       init_passed <= 0;
-      ready_seen <= 1'b0;
+      ready_seen  <= 1'b0;
     end else begin
       if (maint_req_valid && maint_req_ready) begin
         set_issued[maint_req_laddr[SET_W-1:0]] <= 1'b1;
@@ -78,19 +82,44 @@ module atc_regs_chk #(
   a_enable_with_select :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel);
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_apb_psel && s_apb_penable |-> $past(s_apb_psel && !s_apb_penable));
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable |-> $past(
+      s_apb_psel && !s_apb_penable
+  ));
   a_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable &&
-      $stable(s_apb_paddr) && $stable(s_apb_pwrite) && $stable(s_apb_pwdata) &&
-      $stable(s_apb_pstrb));
+      $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ) && $stable(
+      s_apb_pwdata
+  ) && $stable(
+      s_apb_pstrb
+  ));
   a_no_wait_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && s_apb_penable |-> s_apb_pready);
   a_slverr_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_pslverr |-> s_apb_psel && s_apb_penable);
+
+  // Poison table access
+  localparam logic [11:0] ADDR_POISON_CLEAR = 12'h06C;
+  localparam int IRQ_POISON_LOST = 5;
+
+  a_poison_clear_written :
+  assert property (@(posedge clk) disable iff (!rst_n) poison_clear |-> $past(
+      s_apb_psel && s_apb_penable && s_apb_pwrite && !s_apb_pslverr &&
+      s_apb_paddr == ADDR_POISON_CLEAR && s_apb_pwdata[0]
+  ));
+  a_poison_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) poison_clear |=> !poison_clear);
+  a_poison_idx_held :
+  assert property (@(posedge clk) disable iff (!rst_n) poison_clear |-> $stable(poison_idx));
+  a_poison_lost_irq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      poison_lost != 2'd0 |=> irq_status_reg[IRQ_POISON_LOST]);
 
   // Nothing is accepted in reset
   a_reset_closed :
@@ -99,7 +128,9 @@ module atc_regs_chk #(
   // Init rows
   a_init_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      maint_req_valid && !maint_req_ready |=> maint_req_valid && $stable(maint_req_laddr));
+      maint_req_valid && !maint_req_ready |=> maint_req_valid && $stable(
+      maint_req_laddr
+  ));
   a_init_op :
   assert property (@(posedge clk) disable iff (!rst_n)
       maint_req_valid |-> (maint_req_op == OP_INIT || maint_req_op == OP_STATE) &&
@@ -115,12 +146,11 @@ module atc_regs_chk #(
 
   // Configuration stays inside its legal range
   a_quota_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      quotas_sane(cfg_mshr_reserve, cfg_mshr_max));
+  assert property (@(posedge clk) disable iff (!rst_n) quotas_sane(cfg_mshr_reserve, cfg_mshr_max));
   a_wb_cap_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_wb_cap >= 5'd1 && cfg_wb_cap <= 5'd16);
-  a_policy_legal : assert property (@(posedge clk) disable iff (!rst_n) cfg_policy <= POLICY_PDP);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_wb_cap >= 5'd1 && cfg_wb_cap <= 5'd16);
+  a_policy_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_policy <= POLICY_PDP);
 
 endmodule
 

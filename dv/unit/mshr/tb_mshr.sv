@@ -6,9 +6,9 @@ module tb_mshr #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "atc_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
-
-  localparam QUOTA_W = 6;
+  /* verilator lint_on UNUSEDPARAM */ localparam QUOTA_W = 6;
+  localparam POISON_ENTRIES = 8;
+  localparam POISON_W = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -66,79 +66,105 @@ module tb_mshr #(
   logic [        LADDR_W-1:0] fill_err_laddr;
   logic                       mshr_freed;
   logic                       mshr_idle;
+  logic                       s3_full;
+  logic                       victim_uncorr_evt;
+  logic [        LADDR_W-1:0] victim_uncorr_laddr;
+  logic                       wb_err_evt;
+  logic [        LADDR_W-1:0] wb_err_laddr;
+  logic [       POISON_W-1:0] poison_idx;
+  logic                       poison_clear;
+  logic                       poison_valid;
+  logic [        LADDR_W-1:0] poison_laddr;
+  logic [                1:0] poison_lost;
 
   atc_mshr #(
       .SET_W(SET_W)
   ) dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg_mshr_reserve(cfg_mshr_reserve),
-      .cfg_mshr_max    (cfg_mshr_max),
-      .inst_lk_idx     (inst_lk_idx),
-      .inst_lk_laddr   (inst_lk_laddr),
-      .inst_lk_way     (inst_lk_way),
-      .inst_lk_bypass  (inst_lk_bypass),
-      .s2_lk_laddr     (s2_lk_laddr),
-      .mshr_lk_hit     (mshr_lk_hit),
-      .mshr_lk_idx     (mshr_lk_idx),
-      .mshr_lk_bypass  (mshr_lk_bypass),
-      .mshr_lk_pend    (mshr_lk_pend),
-      .mshr_free_valid (mshr_free_valid),
-      .mshr_free_idx   (mshr_free_idx),
-      .mshr_alloc_ok   (mshr_alloc_ok),
-      .s3_valid        (s3_valid),
-      .s3_op           (s3_op),
-      .s3_cls          (s3_cls),
-      .s3_laddr        (s3_laddr),
-      .s3_idx          (s3_idx),
-      .s3_kind         (s3_kind),
-      .s3_way          (s3_way),
-      .s3_mshr         (s3_mshr),
-      .wdb_rd_data     (wdb_rd_data),
-      .wdb_rd_strb     (wdb_rd_strb),
-      .s3_inst_resp    (s3_inst_resp),
-      .s3_inst_dirty   (s3_inst_dirty),
-      .s3_inst_data    (s3_inst_data),
-      .inst_req        (inst_req),
-      .inst_req_idx    (inst_req_idx),
-      .inst_grant_valid(inst_grant_valid),
-      .inst_grant_idx  (inst_grant_idx),
-      .fill_req_valid  (fill_req_valid),
-      .fill_req_ready  (fill_req_ready),
-      .fill_req_idx    (fill_req_idx),
-      .fill_req_laddr  (fill_req_laddr),
-      .fill_valid      (fill_valid),
-      .fill_idx        (fill_idx),
-      .fill_beat       (fill_beat),
-      .fill_data       (fill_data),
-      .fill_resp       (fill_resp),
-      .mshr_done       (mshr_done),
-      .mshr_status     (mshr_status),
-      .copy_rd_idx     (copy_rd_idx),
-      .copy_rd_data    (copy_rd_data),
-      .copy_done_valid (copy_done_valid),
-      .copy_done_idx   (copy_done_idx),
-      .fill_err_evt    (fill_err_evt),
-      .fill_err_laddr  (fill_err_laddr),
-      .mshr_freed      (mshr_freed),
-      .mshr_idle       (mshr_idle)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_mshr_reserve   (cfg_mshr_reserve),
+      .cfg_mshr_max       (cfg_mshr_max),
+      .inst_lk_idx        (inst_lk_idx),
+      .inst_lk_laddr      (inst_lk_laddr),
+      .inst_lk_way        (inst_lk_way),
+      .inst_lk_bypass     (inst_lk_bypass),
+      .s2_lk_laddr        (s2_lk_laddr),
+      .mshr_lk_hit        (mshr_lk_hit),
+      .mshr_lk_idx        (mshr_lk_idx),
+      .mshr_lk_bypass     (mshr_lk_bypass),
+      .mshr_lk_pend       (mshr_lk_pend),
+      .mshr_free_valid    (mshr_free_valid),
+      .mshr_free_idx      (mshr_free_idx),
+      .mshr_alloc_ok      (mshr_alloc_ok),
+      .s3_valid           (s3_valid),
+      .s3_op              (s3_op),
+      .s3_cls             (s3_cls),
+      .s3_laddr           (s3_laddr),
+      .s3_idx             (s3_idx),
+      .s3_kind            (s3_kind),
+      .s3_full            (s3_full),
+      .s3_way             (s3_way),
+      .s3_mshr            (s3_mshr),
+      .wdb_rd_data        (wdb_rd_data),
+      .wdb_rd_strb        (wdb_rd_strb),
+      .s3_inst_resp       (s3_inst_resp),
+      .s3_inst_dirty      (s3_inst_dirty),
+      .s3_inst_data       (s3_inst_data),
+      .inst_req           (inst_req),
+      .inst_req_idx       (inst_req_idx),
+      .inst_grant_valid   (inst_grant_valid),
+      .inst_grant_idx     (inst_grant_idx),
+      .fill_req_valid     (fill_req_valid),
+      .fill_req_ready     (fill_req_ready),
+      .fill_req_idx       (fill_req_idx),
+      .fill_req_laddr     (fill_req_laddr),
+      .fill_valid         (fill_valid),
+      .fill_idx           (fill_idx),
+      .fill_beat          (fill_beat),
+      .fill_data          (fill_data),
+      .fill_resp          (fill_resp),
+      .mshr_done          (mshr_done),
+      .mshr_status        (mshr_status),
+      .copy_rd_idx        (copy_rd_idx),
+      .copy_rd_data       (copy_rd_data),
+      .copy_done_valid    (copy_done_valid),
+      .copy_done_idx      (copy_done_idx),
+      .fill_err_evt       (fill_err_evt),
+      .fill_err_laddr     (fill_err_laddr),
+      .mshr_freed         (mshr_freed),
+      .mshr_idle          (mshr_idle),
+      .victim_uncorr_evt  (victim_uncorr_evt),
+      .victim_uncorr_laddr(victim_uncorr_laddr),
+      .wb_err_evt         (wb_err_evt),
+      .wb_err_laddr       (wb_err_laddr),
+      .poison_idx         (poison_idx),
+      .poison_clear       (poison_clear),
+      .poison_valid       (poison_valid),
+      .poison_laddr       (poison_laddr),
+      .poison_lost        (poison_lost)
   );
 
   // Reference model of every entry
-  bit                           m_valid              [  MSHRS];
-  bit                           m_cam                [  MSHRS];
-  bit     [        LADDR_W-1:0] m_laddr              [  MSHRS];
-  bit     [          CLS_W-1:0] m_cls                [  MSHRS];
-  bit     [          WAY_W-1:0] m_way                [  MSHRS];
-  bit                           m_bypass             [  MSHRS];
-  bit                           m_asked              [  MSHRS];
-  bit     [                1:0] m_beats              [  MSHRS];
-  bit     [                1:0] m_status             [  MSHRS];
-  bit                           m_granted            [  MSHRS];
-  bit                           m_installed          [  MSHRS];
-  int                           m_waiters            [  MSHRS];
-  bit     [         LINE_W-1:0] m_line               [  MSHRS];
-  bit     [     LINE_BYTES-1:0] m_mask               [  MSHRS];
+  bit                           m_valid              [         MSHRS];
+  bit                           m_cam                [         MSHRS];
+  bit     [        LADDR_W-1:0] m_laddr              [         MSHRS];
+  bit     [          CLS_W-1:0] m_cls                [         MSHRS];
+  bit     [          WAY_W-1:0] m_way                [         MSHRS];
+  bit                           m_bypass             [         MSHRS];
+  bit                           m_asked              [         MSHRS];
+  bit     [                1:0] m_beats              [         MSHRS];
+  bit     [                1:0] m_status             [         MSHRS];
+  bit                           m_granted            [         MSHRS];
+  bit                           m_installed          [         MSHRS];
+  int                           m_waiters            [         MSHRS];
+  bit     [         LINE_W-1:0] m_line               [         MSHRS];
+  bit     [     LINE_BYTES-1:0] m_mask               [         MSHRS];
+  bit                           m_poison             [         MSHRS];
+
+  // Poison table and the lost count, reported one cycle later
+  bit                           t_valid              [POISON_ENTRIES];
+  bit     [        LADDR_W-1:0] t_laddr              [POISON_ENTRIES];
+  int                           exp_lost;
 
   // Quotas as the design's registered check sees them, one cycle behind
   bit     [CLASSES*QUOTA_W-1:0] seen_reserve;
@@ -149,12 +175,12 @@ module tb_mshr #(
   bit                           exp_freed;
 
   // Memory side: beats owed per entry and the cycle each becomes ready
-  bit                           mem_owed             [  MSHRS] [2];
-  longint                       mem_ready            [  MSHRS] [2];
+  bit                           mem_owed             [         MSHRS] [2];
+  longint                       mem_ready            [         MSHRS] [2];
 
   // Grants waiting to reach S3
-  int                           install_queue        [      $];
-  longint                       install_due          [      $];
+  int                           install_queue        [             $];
+  longint                       install_due          [             $];
 
   // Knobs of the running phase
   int                           knob_pool;
@@ -168,8 +194,10 @@ module tb_mshr #(
   int                           knob_grant_pct;
   int                           knob_copy_pct;
   int                           knob_reset_per_mil;
-  bit     [        LADDR_W-1:0] pool                 [     64];
-  bit     [          CLS_W-1:0] class_set            [CLASSES];
+  int                           knob_poison_pct;
+  int                           knob_unpoison_pct;
+  bit     [        LADDR_W-1:0] pool                 [            64];
+  bit     [          CLS_W-1:0] class_set            [       CLASSES];
 
   longint                       cycle;
   int                           errors;
@@ -200,6 +228,17 @@ module tb_mshr #(
   int                           n_cfg_change;
   int                           n_two_retire_class;
   int                           n_two_retire_edge;
+  int                           n_poison_new;
+  int                           n_poison_known;
+  int                           n_poison_both;
+  int                           n_poison_lost;
+  int                           n_poison_alloc;
+  int                           n_poison_beside;
+  int                           n_poison_merge;
+  int                           n_poison_install;
+  int                           n_clear_soft;
+  int                           n_clear_write;
+  int                           n_clear_kept;
 
   // Last allocation, for back-to-back cases
   longint                       last_alloc_cycle;
@@ -246,6 +285,8 @@ module tb_mshr #(
     install_due.delete();
     exp_err_evt = 0;
     exp_freed   = 0;
+    exp_lost    = 0;
+    for (int e = 0; e < POISON_ENTRIES; e++) t_valid[e] = 0;
   endfunction
 
   function automatic int class_count(int c);
@@ -291,6 +332,15 @@ module tb_mshr #(
       end
     end
     return ways;
+  endfunction
+  function automatic int table_find(bit [LADDR_W-1:0] laddr);
+    for (int e = 0; e < POISON_ENTRIES; e++) if (t_valid[e] && t_laddr[e] == laddr) return e;
+    return -1;
+  endfunction
+
+  // Status as reads and the install see it
+  function automatic bit [1:0] entry_status(int i);
+    return (m_poison[i] && !m_status[i][1]) ? RESP_SLVERR : m_status[i];
   endfunction
 
   function automatic bit offerable(int i);
@@ -386,6 +436,13 @@ module tb_mshr #(
     copy_rd_idx = MSHR_W'($urandom);
     inst_lk_idx = MSHR_W'($urandom);
     s2_lk_laddr = pick_line();
+    s3_full = 1'($urandom);
+    victim_uncorr_evt = 1'b0;
+    victim_uncorr_laddr = {$urandom, $urandom};
+    wb_err_evt = 1'b0;
+    wb_err_laddr = {$urandom, $urandom};
+    poison_idx = POISON_W'($urandom);
+    poison_clear = 1'b0;
   endtask
 
   // Outputs from flops, checked at the start of a cycle
@@ -396,8 +453,9 @@ module tb_mshr #(
 
     for (int i = 0; i < MSHRS; i++) begin
       done[i] = m_valid[i] && m_installed[i];
-      if (done[i] && mshr_status[i*2+:2] != m_status[i]) begin
-        fail($sformatf("status of %0d is %0d, expected %0d", i, mshr_status[i*2+:2], m_status[i]));
+      if (done[i] && mshr_status[i*2+:2] != entry_status(i)) begin
+        fail($sformatf("status of %0d is %0d, expected %0d", i, mshr_status[i*2+:2], entry_status(i)
+             ));
       end
       if (m_valid[i] && !m_asked[i]) want_fill++;
     end
@@ -431,6 +489,8 @@ module tb_mshr #(
     if (fill_err_evt !== exp_err_evt) fail("fill error event");
     if (exp_err_evt && fill_err_laddr !== exp_err_laddr) fail("fill error line");
     if (mshr_freed !== exp_freed) fail("freed pulse");
+    if (poison_lost !== 2'(exp_lost))
+      fail($sformatf("lost %0d, expected %0d", poison_lost, exp_lost));
   endtask
 
   // Combinational answers, checked once the cycle's inputs have settled
@@ -449,12 +509,41 @@ module tb_mshr #(
     if (m_valid[copy_rd_idx] && m_beats[copy_rd_idx] == 2'b11 && copy_rd_data !== m_line[copy_rd_idx]) begin
       fail($sformatf("copy data of entry %0d", copy_rd_idx));
     end
+    if (poison_valid !== t_valid[poison_idx]) fail($sformatf("poison entry %0d valid", poison_idx));
+    if (t_valid[poison_idx] && poison_laddr !== t_laddr[poison_idx])
+      fail($sformatf("poison entry %0d line", poison_idx));
     if (s3_valid && s3_kind == KIND_INSTALL) begin
       int i = s3_idx[MSHR_W-1:0];
-      if (s3_inst_resp !== m_status[i]) fail("install status");
+      if (s3_inst_resp !== entry_status(i)) fail("install status");
       if (s3_inst_dirty !== (m_mask[i] != '0)) fail("install dirty");
       if (s3_inst_data !== m_line[i]) fail("install data");
     end
+  endtask
+  function automatic bit [LADDR_W-1:0] pick_poisoned();
+    int listed[$];
+    for (int e = 0; e < POISON_ENTRIES; e++) if (t_valid[e]) listed.push_back(e);
+    if (listed.size() == 0) return pick_line();
+    return t_laddr[listed[$urandom_range(listed.size()-1)]];
+  endfunction
+
+  // Poison reports from the data array and the write-back buffer, and
+  // software clears. A reported line is never held by an MSHR.
+  task automatic drive_poison();
+    if ($urandom_range(99) < knob_poison_pct) begin
+      victim_uncorr_laddr = ($urandom_range(3) == 0) ? pick_poisoned() : pick_line();
+      victim_uncorr_evt   = (cam_find(victim_uncorr_laddr) < 0);
+    end
+    if ($urandom_range(99) < knob_poison_pct) begin
+      case ($urandom_range(
+          3
+      ))
+        0: wb_err_laddr = pick_poisoned();
+        1: wb_err_laddr = victim_uncorr_laddr;
+        default: wb_err_laddr = pick_line();
+      endcase
+      wb_err_evt = (cam_find(wb_err_laddr) < 0);
+    end
+    if ($urandom_range(99) < knob_unpoison_pct) poison_clear = 1'b1;
   endtask
 
   // One S3 operation, legal against the model as the tag pipeline would make it
@@ -475,6 +564,7 @@ module tb_mshr #(
       // Operations that touch no MSHR
       if ($urandom_range(1)) begin
         s3_valid = 1'b1;
+        s3_laddr = $urandom_range(1) ? pick_poisoned() : pick_line();
         case ($urandom_range(
             3
         ))
@@ -485,6 +575,7 @@ module tb_mshr #(
           1: begin
             s3_kind = KIND_FULL_WRITE;
             s3_op   = OP_WRITE;
+            s3_full = 1'b1;
           end
           2: begin
             s3_kind = KIND_RETURN;
@@ -542,6 +633,56 @@ module tb_mshr #(
         end
       end
     end
+  endtask  // Clears and new lines both act on the table as it stood at the start of
+  // the cycle, and a known line stays listed even when it is cleared
+  task automatic update_table();
+    bit known[POISON_ENTRIES];
+    bit clear[POISON_ENTRIES];
+    bit was_free[POISON_ENTRIES];
+    bit [LADDR_W-1:0] arriving[$];
+    int lost = 0;
+    bit full_done = s3_valid && s3_op == OP_WRITE && s3_full &&
+        (s3_kind == KIND_HIT || s3_kind == KIND_FULL_WRITE || s3_kind == KIND_BYPASS);
+
+    if (victim_uncorr_evt) arriving.push_back(victim_uncorr_laddr);
+    if (wb_err_evt && !(victim_uncorr_evt && victim_uncorr_laddr == wb_err_laddr))
+      arriving.push_back(wb_err_laddr);
+    if (victim_uncorr_evt && wb_err_evt) n_poison_both++;
+
+    for (int e = 0; e < POISON_ENTRIES; e++) begin
+      bit by_software = poison_clear && poison_idx == e;
+      bit by_write = full_done && t_laddr[e] == s3_laddr;
+      was_free[e] = !t_valid[e];
+      clear[e] = t_valid[e] && (by_software || by_write);
+      known[e] = 0;
+      foreach (arriving[a]) if (t_valid[e] && t_laddr[e] == arriving[a]) known[e] = 1;
+      if (t_valid[e] && by_software) n_clear_soft++;
+      if (t_valid[e] && by_write) n_clear_write++;
+      if (clear[e] && known[e]) n_clear_kept++;
+      if (known[e]) n_poison_known++;
+    end
+
+    for (int e = 0; e < POISON_ENTRIES; e++) if (clear[e] && !known[e]) t_valid[e] = 0;
+
+    // New lines take the lowest entries that were free at the start
+    foreach (arriving[a]) begin
+      bit listed = 0;
+      int slot = -1;
+      for (int e = 0; e < POISON_ENTRIES; e++)
+      if (known[e] && t_laddr[e] == arriving[a]) listed = 1;
+      if (listed) continue;
+      for (int e = POISON_ENTRIES - 1; e >= 0; e--) if (was_free[e]) slot = e;
+      if (slot < 0) begin
+        lost++;
+        n_poison_lost++;
+      end else begin
+        was_free[slot] = 0;
+        t_valid[slot]  = 1;
+        t_laddr[slot]  = arriving[a];
+        n_poison_new++;
+      end
+    end
+    exp_lost = lost;
   endtask
 
   // Apply the cycle's events to the model, in the order the hardware defines
@@ -558,6 +699,10 @@ module tb_mshr #(
     bit s3_merge = s3_valid && s3_kind == KIND_MERGE;
     bit s3_install = s3_valid && s3_kind == KIND_INSTALL;
     int inst_i = s3_idx[MSHR_W-1:0];
+    bit s3_poisoned = (table_find(
+        s3_laddr
+    ) >= 0) || (victim_uncorr_evt && victim_uncorr_laddr == s3_laddr) ||
+        (wb_err_evt && wb_err_laddr == s3_laddr);
 
     exp_err_evt = 0;
 
@@ -602,12 +747,19 @@ module tb_mshr #(
       m_installed[s3_i] = 0;
       m_waiters[s3_i] = 0;
       m_mask[s3_i] = '0;
+      m_poison[s3_i] = s3_poisoned;
+      if (s3_poisoned) n_poison_alloc++;
+      if (s3_poisoned && table_find(s3_laddr) < 0) n_poison_beside++;
       n_alloc++;
       if (last_alloc_cycle == cycle - 1 && last_alloc_cls == s3_cls) n_alloc_b2b++;
       last_alloc_cycle = cycle;
       last_alloc_cls   = s3_cls;
       if (s3_kind == KIND_BYPASS) n_bypass++;
       if (s3_op == OP_WRITE) n_alloc_write++;
+    end
+    if (s3_merge && s3_poisoned) begin
+      m_poison[s3_i] = 1;
+      n_poison_merge++;
     end
     if (s3_merge) begin
       if (s3_op == OP_READ) n_merge_read++;
@@ -631,6 +783,7 @@ module tb_mshr #(
       n_install++;
       if (m_mask[inst_i] != '0) n_install_dirty++;
       if (m_status[inst_i] != RESP_OKAY) n_install_err++;
+      if (m_poison[inst_i]) n_poison_install++;
     end
     if (inst_grant_valid) begin
       m_granted[grant_i] = 1;
@@ -661,6 +814,7 @@ module tb_mshr #(
       end
     end
     if (freed_n > 1) n_free_same_cycle++;
+    update_table();
     exp_freed = freed_any;
   endtask
 
@@ -720,7 +874,7 @@ module tb_mshr #(
 
     if ($urandom_range(1)) inst_lk_idx = MSHR_W'($urandom_range(MSHRS - 1));
     if ($urandom_range(3) == 0) s2_lk_laddr = {$urandom, $urandom};
-
+    drive_poison();
     pick_s3();
     if ($urandom_range(1) && s3_valid && s3_kind != KIND_INSTALL) s2_lk_laddr = s3_laddr;
   endtask
@@ -815,8 +969,9 @@ module tb_mshr #(
     void'($urandom(seed));
     cycle = 0;
     errors = 0;
-
     knob_pool = 48;
+    knob_poison_pct = 0;
+    knob_unpoison_pct = 0;
     last_alloc_cycle = -10;
     last_alloc_cls = 0;
     random_config(0);
@@ -828,8 +983,7 @@ module tb_mshr #(
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;
-
-    for (int phase = 0; phase < 6; phase++) begin
+    for (int phase = 0; phase < 7; phase++) begin
       string name;
       int cfg_mode;
       cfg_mode = CFG_KEEP;
@@ -848,6 +1002,8 @@ module tb_mshr #(
           knob_grant_pct = 60;
           knob_copy_pct = 50;
           knob_reset_per_mil = 0;
+          knob_poison_pct = 2;
+          knob_unpoison_pct = 2;
         end
         1: begin
           // Few lines and slow memory, so merges pile up on pending fills
@@ -892,6 +1048,25 @@ module tb_mshr #(
           knob_copy_pct = 90;
           knob_reset_per_mil = 0;
         end
+        6: begin
+          // Poisoned lines on a small pool fill the table, allocations and
+          // full-line writes meet listed lines
+          name = "poison";
+          cfg_mode = CFG_WIDE;
+          knob_pool = 12;
+          knob_classes = 3;
+          knob_req_pct = 70;
+          knob_read_pct = 70;
+          knob_bypass_pct = 5;
+          knob_err_pct = 2;
+          knob_lat_max = 20;
+          knob_ready_pct = 80;
+          knob_grant_pct = 70;
+          knob_copy_pct = 60;
+          knob_reset_per_mil = 1;
+          knob_poison_pct = 10;
+          knob_unpoison_pct = 5;
+        end
         default: begin
           // Slow copies and grants keep every entry busy, with resets in traffic
           name = "busy";
@@ -920,6 +1095,10 @@ module tb_mshr #(
         n_alloc_b2b, n_refuse_after_alloc, n_alloc_with_retire, n_two_retire_class,
         n_two_retire_edge, n_pool_refusal, n_cfg_change);
     $display(
+        "poisoned lines new %0d, known %0d, two in a cycle %0d, lost %0d; poisoned allocs %0d (beside the arrival %0d), merges %0d, installs %0d; clears by software %0d, by full writes %0d, kept by a new report %0d",
+        n_poison_new, n_poison_known, n_poison_both, n_poison_lost, n_poison_alloc, n_poison_beside,
+        n_poison_merge, n_poison_install, n_clear_soft, n_clear_write, n_clear_kept);
+    $display(
         "fill error events %0d, quota refusals %0d, all busy cycles %0d, set alias lookups %0d, resets with 8 or fewer free %0d",
         n_err_evt, n_quota_block, n_full, n_pend_alias, n_reset_busy);
 
@@ -927,8 +1106,9 @@ module tb_mshr #(
         n_fill_merge_same == 0 || n_install_dirty == 0 || n_install_err == 0 || n_free_at_install == 0 ||
         n_free_same_cycle == 0 || n_err_evt == 0 || n_quota_block == 0 || n_full == 0 || n_reset_busy == 0 ||
         (SET_W < 10 && n_pend_alias == 0) || n_alloc_b2b == 0 || n_refuse_after_alloc == 0 ||
-        n_alloc_with_retire == 0 || n_two_retire_class == 0 || n_two_retire_edge == 0 || n_pool_refusal == 0 ||
-        n_cfg_change == 0) begin
+        n_alloc_with_retire == 0 || n_two_retire_class == 0 || n_two_retire_edge == 0 || n_pool_refusal == 0 ||        n_cfg_change == 0 || n_poison_new == 0 || n_poison_known == 0 || n_poison_both == 0 ||
+        n_poison_lost == 0 || n_poison_alloc == 0 || n_poison_beside == 0 || n_poison_merge == 0 ||
+        n_poison_install == 0 || n_clear_soft == 0 || n_clear_write == 0 || n_clear_kept == 0) begin
       $error("an expected event was never reached");
       errors++;
     end
