@@ -795,9 +795,7 @@ package atc_tb_tests_pkg;
           12'h038,
           12'h03C,
           12'h050,
-          12'h054,
           12'h05C,
-          12'h060,
           12'h0FC,
           12'h180,
           12'h1FC,
@@ -830,6 +828,11 @@ package atc_tb_tests_pkg;
       expect_reg(REG_STATUS, 32'h3, "STATUS when ready and idle");
       expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS");
       expect_reg(REG_IRQ_MASK, 0, "IRQ_MASK");
+      expect_reg(12'h054, 0, "POISON_LOST");
+      expect_reg(12'h060, 0, "POISON_IDX");
+      expect_reg(12'h064, 0, "POISON_ADDR_LO");
+      expect_reg(12'h068, 0, "POISON_ADDR_HI");
+      expect_reg(12'h06C, 0, "POISON_CLEAR");
       expect_reg(REG_EPSILON, 1, "EPSILON");
       expect_reg(REG_PDP_CFG, 32'h1000_000E, "PDP_CFG");
       expect_reg(REG_WB_CAP, 8, "WB_CAP");
