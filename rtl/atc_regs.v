@@ -364,10 +364,13 @@ module atc_regs #(
         ADDR_POISON_IDX: read_data[POISON_W-1:0] = poison_idx_reg;
         ADDR_POISON_ADDR_LO:
         read_data = {
-          poison_laddr[REG_W-SET_LSB-1:0], slice_id & {SLICE_W{poison_valid}}, {OFFSET_W{1'b0}}
+          poison_laddr[REG_W-SET_LSB-1:0] & {(REG_W - SET_LSB) {poison_valid}},
+          slice_id & {SLICE_W{poison_valid}},
+          {OFFSET_W{1'b0}}
         };
         ADDR_POISON_ADDR_HI: begin
-          read_data[ADDR_W-REG_W-1:0] = poison_laddr[LADDR_W-1:REG_W-SET_LSB];
+          read_data[ADDR_W-REG_W-1:0] = poison_laddr[LADDR_W-1:REG_W-SET_LSB] &
+              {(ADDR_W - REG_W) {poison_valid}};
           read_data[VALID_BIT] = poison_valid;
         end
         ADDR_POISON_CLEAR: ;
