@@ -53,7 +53,7 @@ Plan review
        in PDP mode it never moved.
      - Wrong policy
      - The class LFSR steps on every draw, BRRIP insertion or PDP access.
-     - Learning unit testbench; model-exact PDP test (not written yet)
+     - Learning unit testbench; ``policy_exact.pdp`` (model-exact)
    * - 5
      - Two accesses to one sampled set in consecutive cycles lose a
        read-modify-write, and a neighbour's accesses ended a class's epoch.
@@ -61,8 +61,8 @@ Plan review
      - Sampler and histogram are two-port RAMs with forwarding, epochs are
        per class, the histogram is double-buffered, and a PD applies from
        the end of the following epoch.
-     - Learning unit testbench (back-to-back sampled accesses); PDP isolation
-       test (not written yet)
+     - Learning unit testbench (back-to-back sampled accesses);
+       ``isolation.pdp_light``
    * - 6
      - A dirty line with an uncorrectable word is written back with fresh
        ECC, and a later read returns wrong data with OKAY. A write-back with
@@ -70,21 +70,24 @@ Plan review
      - Silent corruption
      - An 8-entry poison table answers every read of a poisoned line with
        SLVERR until a full-line write or software clears it.
-     - Not built yet; error-injection tests planned
+     - MSHR unit testbench (poison rules); ``errors`` (injected errors);
+       a top-level test of a poisoned write-back is not written yet
    * - 7
      - A clean reports done while a dirty line's write-back still waits for
        its B, and a reset then loses the write.
      - Lost data
-     - Maintenance done also waits for every write-back buffer entry valid
-       when the command started.
-     - Not built yet; directed clean with B held planned
+     - Maintenance done waits for every write-back buffer entry valid when
+       the command's last lookup completes (a stronger form of the fix,
+       from second-review case 4).
+     - ``maint_done_wb``
    * - 8
      - A class with maximum 0, or reserves adding to 32, can never allocate
        and pins the replay queue, so other classes hang.
      - Hang
      - Such quota writes are refused with PSLVERR, and a held class is
        released when its own MSHR or buffer count drops.
-     - ``regs`` test (refused quota writes); held-class test not written yet
+     - ``regs`` test (refused quota writes); ``rv1_single_id_quota`` and
+       ``random_multi.tight_quota`` (held classes under small quotas)
    * - 9
      - Back-to-back reads of lines in the write-back buffer starve W beats,
        and hit counts depend on how long an entry stays.
@@ -101,15 +104,16 @@ Plan review
        latency reached 17 cycles at the 99th percentile.
      - Missed isolation target
      - Installs are charged to their own class's round-robin turn.
-     - Isolation test (not written yet)
+     - ``isolation.*_light`` pass (p99 9 to 11 cycles). At a protected load
+       of 0.67 lookups a cycle the target is missed (``isolation.*``, listed
+       in the known issues)
    * - 11
      - A neighbour's full-line write misses with dirty victims take all 16
        write-back entries, and a protected class's miss with a dirty victim
        then holds its whole class.
      - Broken isolation
      - A per-class write-back buffer cap (``WB_CAP``, default 8).
-     - Write-back buffer checker (cap); isolation test with a full-line write
-       streamer not written yet
+     - Write-back buffer checker (cap); ``isolation.*_writes_light``
 
 Second review
 -------------
@@ -156,10 +160,9 @@ Second review
        neither valid at the command start nor caused by the command, so done
        is reported before memory holds it.
      - Stale memory seen by software
-     - Not built yet. The rule for the specification: done waits for the B
-       of every write-back entry valid when the last maintenance operation
-       passes S3.
-     - Planned with maintenance
+     - Fixed: done waits for the B of every write-back entry valid when the
+       command's last lookup completes.
+     - ``maint_done_wb``
    * - 5
      - A streaming class fills all 64 read trackers, and another class's hits
        wait outside the slice behind ARREADY.

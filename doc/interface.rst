@@ -526,7 +526,11 @@ Signal                Meaning
 
 Every fetch ends with an install (kind 6), also a fetch without a way after a
 bypass, which changes no way, and a fetch that failed, which frees its
-reserved way. Maintenance and init rows are kind 7.
+reserved way. Init and state rows are kind 7. A maintenance lookup (op 3) is
+kind 7 when it has acted and kind 5 when its line waits for a fill and will
+be looked up again. ``s3_laddr`` is the line in range mode and carries the
+set in set/way mode. ``s3_evict`` and ``s3_evict_laddr`` name a line that
+the lookup invalidated, and ``s3_evict_dirty`` a line that it wrote back.
 
 Performance
 -----------
