@@ -32,13 +32,26 @@ Features not built yet
 ----------------------
 
 * Replay queue: a request that cannot proceed is returned to the head of its
-  class and its class is held until an MSHR or write-back buffer entry frees.
-  The eight-entry replay queue with per-reason wake-up is not built.
-* Poison table, maintenance (clean and invalidate), quiesce and the policy
-  mode change with its state reset.
-* Per-class read and write tracker reserves (second review, case 5).
+  class, and its class is held until an MSHR or write-back buffer entry
+  frees (or one freed in the two cycles before the return). The
+  eight-entry replay queue with per-reason wake-up is not built, so a held
+  class may retry and return again, which costs pipeline slots.
+* A lookup that finds its line in the write-back buffer waits for the
+  buffer entry's B instead of being filled by copying the entry.
+* Per-class read and write tracker reserves and per-class credits at the
+  port (second review, case 5). A class with many misses queued can hold
+  most of the 64 read trackers, and other classes then wait at ARREADY.
+* Layout (``make pnr``) and the equivalence check of a routed netlist have
+  not been run.
 
 Weaknesses
 ----------
 
-None recorded yet.
+* The isolation target is met only while the protected class leaves room in
+  the pipeline (see the failing tests above). The tag pipeline serves one
+  lookup a cycle, and a streaming class spends two slots per miss.
+* The synthesis estimate of the full slice meets 2.78 ns with a few
+  picoseconds to spare (``make synth``), so layout may find violations.
+* The learning unit's histogram walk was exercised with walks of up to about
+  48 bins; a full 64-bin walk does not happen with four sampler entries per
+  row.

@@ -37,13 +37,15 @@ Verilog-2005 and targets about 360 MHz on ASAP7.
 | Feature | State |
 |---|---|
 | AXI4 subordinate, per-ID order, burst and slice-mismatch errors | built |
-| Tag pipeline with same-set forwarding, LRU replacement, way masks | built |
-| MSHR file with merges, write merging into fills, installs | built |
-| Data array with SECDED, error injection, write-back buffer | built |
+| Tag pipeline with same-set forwarding, way masks | built |
+| LRU, SRRIP, BRRIP, DRRIP and PDP with per-class learning | built |
+| MSHR file with merges, write merging into fills, class quotas | built |
+| Data array with SECDED, error injection, poison table | built |
+| Write-back buffer with per-line order and a per-class cap | built |
 | Memory manager, out-of-order fills | built |
 | APB register file, counters, error log, init sweep | built |
-| SRRIP, BRRIP, DRRIP, PDP and policy learning | in progress |
-| Replay queue, poison table, maintenance, mode change | not built |
+| Quiesce, policy change with state reset, maintenance commands | built |
+| Replay queue, per-class tracker reserves | not built |
 
 The known issues are listed in `doc/known_issues.rst`.
 
