@@ -1,8 +1,8 @@
-// MSHR file: 32 miss entries with an address CAM, line buffers and quotas.
-// Entries are allocated, merged into and installed from the S3 bus, ask the
-// memory manager for their fill in allocation order, and offer their install
-// to the arbiter once both beats are in. The tag pipeline searches the CAM in
-// S2 for merges and for the ways still reserved in a set.
+// MSHR file: 32 miss entries with an address CAM, line buffers, quotas and
+// the poison table. Entries are allocated, merged into and installed from the
+// S3 bus, ask the memory manager for their fill in allocation order, and offer
+// their install to the arbiter once both beats are in. The tag pipeline
+// searches the CAM in S2 for merges and for the ways still reserved in a set.
 
 module atc_mshr #(
     parameter SET_W = 10
@@ -237,7 +237,9 @@ module atc_mshr #(
   // The reserve sum is taken over the count flops alone. The retirements of
   // this cycle (at most two, one by its install and one by its last copy)
   // and the late allocation of S3 only select among comparisons made in
-  // parallel with it, so neither passes through the sum.
+  // parallel with it, so neither passes through the sum. Because the answer
+  // is registered, a quota written by software reaches S3 one cycle later
+  // than the register itself.
   reg  [CLASSES*CNT_W-1:0] class_cnt_reg;
   reg  [CLASSES*CNT_W-1:0] class_cnt_next;
   reg  [        CNT_W-1:0] free_cnt_reg;
