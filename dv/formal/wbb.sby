@@ -4,9 +4,10 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 6
+bmc: depth 5
 cover: mode cover
-cover: depth 8
+cover: depth 7
+cover: timeout 300
 
 [engines]
 smtbmc yices

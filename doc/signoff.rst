@@ -1,0 +1,234 @@
+Coverage and formal sign-off
+============================
+
+Two make targets back the sign-off of the RTL on top of the self-checking
+tests. ``make coverage`` measures which lines and branches of ``rtl/*.v`` the
+top-level tests reach and whether the cover points of the Verification plan
+are hit. ``make formal`` proves the ordering rules of the front end trackers
+and of the write-back buffer with SymbiYosys. Both targets live in their own
+make includes, ``dv/coverage/coverage.mk`` and ``dv/formal/formal.mk``.
+
+Coverage
+--------
+
+The target builds the top-level testbench (``dv/tb.f``, ``rtl/atc_slc.f``,
+``dv/checkers.f`` and ``dv/coverage/cover.f``) with Verilator
+``--coverage-line --coverage-user``, once for ``SET_W`` 7 and once for 10.
+``dv/coverage/run.py`` then runs every test of ``dv/tests/list.txt`` with the
+same runner and plusargs as ``make test``, merges the data files with
+``verilator_coverage --write`` and reads the merged file itself.
+
+Verilator places line points on procedural blocks only, so continuous
+assignments and instances are not counted, and a file of pure wiring
+(``atc_slc.v``) has no points. A block point covers the source lines named in
+its record, and we count a line as hit when a block containing it ran.
+Branch points are the ``if``/``else`` arms and ``case`` items that Verilator
+records with ``--coverage-line``. Only files of ``rtl/atc_slc.f`` count, and
+the testbench, checkers and model are left out. Per-instance counters are
+not used, so a line is hit when any instance of its module ran it.
+
+The target fails when any test fails, when a file with procedural code has no
+data, when a record of the data file cannot be parsed, when the total of lines
+or of branches is below 90 %, or when a cover point is missed.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, as
+``file:line reason`` or ``file:/regex/ reason``. A pattern that matches
+nothing is an error. No exclusion is used at present.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in
+``dv/checkers/atc_cover.sv``, bound into ``atc_slc`` and written only on the S3
+bus. Verilator merges cover statements that share a source line, so each
+statement has a line of its own.
+
+=========================  ===================================================
+Group                      Cover points
+=========================  ===================================================
+Reads by outcome           hit, allocate, merge, bypass, return
+Writes by outcome          hit, allocate, merge, full write, bypass, return
+Installs                   clean, dirty (merged write bytes), bypass MSHR,
+                           fill error, and an init sweep row
+Evictions                  clean and dirty victim of an allocation, clean and
+                           dirty victim of a full write
+Back-to-back lookups       same set on another line, same line, two writes to
+                           one line (not returned)
+Classes                    a read or write lookup of each of the 16 classes
+=========================  ===================================================
+
+Results
+~~~~~~~
+
+Measured with ``make coverage`` on a copy of the working tree at commit
+9123c48 with changes of other units not yet committed (maintenance unit,
+learning unit wiring). All 26 tests of the list passed.
+
+========================  ===============  ===============
+File                      Lines            Branches
+========================  ===============  ===============
+atc_ram_1r1w.v            1/1              4/4
+atc_ram_1rw.v             1/1              4/4
+atc_secded_enc.v          3/3              none
+atc_secded_dec.v          12/12            none
+atc_fe_order.v            45/45            14/14
+atc_fe_classq.v           14/14            8/8
+atc_fe_arb.v              100/100          34/34
+atc_frontend.v            45/45            28/28
+atc_repl.v                131/138          38/38
+atc_learn_sampler.v       49/49            8/10
+atc_learn_hist.v          92/92            33/34
+atc_learn.v               42/88            9/18
+atc_tagpipe.v             175/175          87/90
+atc_mshr_entry.v          25/25            16/16
+atc_mshr.v                97/98            28/28
+atc_dwq.v                 16/16            10/10
+atc_data.v                125/125          48/48
+atc_wbb.v                 85/85            30/30
+atc_memif.v               81/81            28/28
+atc_resp.v                108/108          48/48
+atc_regs.v                138/138          30/32
+atc_maint.v               31/31            27/32
+Total                     1416/1470 96.3%  532/554 96.0%
+========================  ===============  ===============
+
+All 39 cover points were hit. The fill error install is the rarest, with 2
+hits, both from the ``errors`` test. The learning unit is the weakest file
+(47.7 % of its lines), because the tests run the LRU policy only, and its
+epoch walk and PD update are reached by its own unit testbench, which this
+target does not run.
+
+Formal
+------
+
+Each proof has a formal top in ``dv/formal`` that instantiates the unit, and a
+property module (``atc_<unit>_prop``) that keeps a ghost copy of every entry
+built from the unit's ports alone. The property module is written once and
+compiled two ways through the macros of ``dv/formal/atc_fv_defs.svh``. Under
+``FORMAL`` every property is an immediate ``assert`` or ``assume`` in a
+clocked block, which is what Yosys ``read_slang`` takes. In simulation the same
+expressions are concurrent assertions with ``disable iff (!rst_n)``, and the
+module is bound into every instance of its unit. An assumption of the proof
+(what the neighbours must do) is then an assertion on the neighbours, so the
+tests check that the proof's environment is the real one. The simulation
+builds of ``make coverage`` compile both property modules through
+``dv/coverage/cover.f``, and all 26 tests pass with them.
+
+Each formal top starts in reset and has cover statements that show the
+interesting states are reachable, so that a proof cannot pass on an empty
+state space. The cover task of each unit must reach all of them.
+
+Order structure of the front end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``atc_fe_order`` is proved at 4 entries, 2 IDs and 2 lines with
+``PASS_ORDER`` set (the write tracker's configuration, which contains the read
+tracker's). The unit has size parameters, so the proof is unbounded
+(k-induction, depth 3). To let the induction close, the formal top adds
+lemmas that tie every link register of the unit (tails, successors, pass
+chain, passed flags) to the ghost age order by hierarchical reference. The
+lemmas are proved along with the properties.
+
+=====================  ======================================================
+Property               Meaning
+=====================  ======================================================
+``fo_valid``           The valid entries are exactly those allocated and not
+                       yet sent
+``fo_free``            The free index is an entry that is not valid, and it is
+                       offered whenever one exists
+``fo_head``            An entry is head exactly when no older valid entry has
+                       its ID
+``fo_ordered``         A write is ordered exactly when no older valid write of
+                       its ID and line, outside the error path, has not passed
+                       S3
+``fo_alloc_free``      Assumed: allocation only while a free entry is offered
+``fo_sent_oldest``     Assumed: only the oldest entry of an ID is sent, so no
+                       entry is freed twice
+``fo_sent_passed``     Assumed: a write is answered only after it passed S3 or
+                       took the error path
+``fo_pass_once``       Assumed: an entry passes S3 once, and only if it is
+                       valid and not on the error path
+``fo_pass_ordered``    Assumed: only an ordered write passes S3
+=====================  ======================================================
+
+Write-back buffer
+~~~~~~~~~~~~~~~~~
+
+``atc_wbb`` has no size parameter, so it is checked at its real 16 entries
+with a bounded proof (BMC) of depth 5 from reset. Line addresses are
+restricted to four lines, which still makes same-line pairs and chains, and
+the buffer RAM is replaced by a stand-in with free read data
+(``atc_ram_1r1w_free.sv``), because no property reads the data.
+
+An unbounded proof was tried and did not close. Every issue property depends
+on the age order being total, because the unit ORs the indices of its picks.
+With that written as a lemma (antisymmetric and transitive on the 16 valid
+entries, or as distinct ranks) the induction step ran past 8 minutes with
+both bitwuzla and yices, and abc pdr did not converge in 10 minutes. A
+parameter for the entry count would allow the unbounded proof at 4 entries.
+
+=====================  ======================================================
+Property               Meaning
+=====================  ======================================================
+``wp_line_order``      No entry is offered downstream while an older entry of
+                       its line has no B
+``wp_issue_any``       A write-back is offered whenever some entry has its
+                       data, has not been sent and waits on no older entry
+``wp_issue_line``      The offered line is the line of the offered entry
+``wp_issue_ready``     The offered entry has its data and was not yet sent
+``wp_oldest_first``    No older entry is ready when an entry is offered
+``wp_free``            The free index is an entry that is not valid
+``wp_lookup_hit``      The S2 lookup hits exactly when a valid entry holds
+                       the line
+``wp_lookup_newest``   A lookup returns the newest entry of the line
+``wp_alloc_free``      Assumed: S3 takes only a free entry
+``wp_data_once``       Assumed: the data unit writes each entry once, after
+                       it is taken
+``wp_b_issued``        Assumed: a B arrives only for an entry that was sent
+=====================  ======================================================
+
+Results
+~~~~~~~
+
+Measured with ``make formal`` on the working tree of commit 9123c48 (with
+other units' changes not yet committed), on a loaded machine. Each task must
+end in PASS, and an undecided proof fails the target.
+
+=============  =====  ===================================  =======  ======
+File           Task   Kind                                 Result   Time
+=============  =====  ===================================  =======  ======
+fe_order.sby   prove  k-induction, depth 3, unbounded      PASS     25 s
+fe_order.sby   cover  both cover statements, depth 16      PASS     14 s
+wbb.sby        bmc    bounded, depth 5 from reset          PASS     95 s
+wbb.sby        cover  same-line pair held back, depth 7    FAIL     268 s
+=============  =====  ===================================  =======  ======
+
+``make formal`` therefore fails. The write-back buffer check is too shallow
+to say anything about line order yet. Its cover statement (an entry offered
+while a loaded entry of another line waits behind an older one of its own)
+was not reached by step 4 and step 5 was still undecided when the run was
+stopped, and a copy of ``atc_wbb`` with the wait check taken out of
+``issuable`` passed the depth 5 task. Depth 6 took over 8 minutes in its
+last step. The cover task now stops after 300 s (``timeout``) and counts as
+a failure. What the wbb task does show is that nothing in the first five
+cycles after reset breaks the properties, and the same properties run on
+every cycle of every test in simulation, where all 26 tests pass.
+
+Not proved
+~~~~~~~~~~
+
+The MSHR file (``atc_mshr``) has no size parameter, and at 32 entries with
+their 512-bit line buffers a proof does not fit in minutes. A parameter for
+the entry count in ``atc_mshr`` and ``atc_mshr_entry`` (with the CAM and free
+index widths following it) would allow a proof at 4 entries. Its uniqueness
+rule (never two visible entries of one line) is also decided in the tag
+pipeline, so at the unit level it would be an assumption, and it stays with
+the simulation checker ``atc_mshr_chk``.
+
+The data write queue credits are shared by the arbiter, the data unit and the
+queue. ``atc_dwq`` alone only sees pushes, so an overflow proof needs the
+credit counter of ``atc_fe_arb`` and the D1 to D4 stages of ``atc_data``
+together, and no formal top for them is written yet.
