@@ -17,6 +17,9 @@ EVENT_LIST := $(TEST_LIST)
 BUILDS := 10 7
 
 include tools/tools.mk
+include dv/coverage/coverage.mk
+include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -25,12 +28,12 @@ VL_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) \
 	-Irtl -Idv/model -Idv/tb
 
-.PHONY: all lint test test-verilator test-event elab model synth synth-small pnr clean help
+.PHONY: all lint test test-verilator test-event elab model synth synth-small clean help
 
 all: lint test elab
 
 help:
-	@echo "make lint | test | elab | model | synth | synth-small | pnr | clean"
+	@echo "make lint | test | elab | coverage | formal | mutants | model | synth | synth-small | clean"
 
 # Lint every shipped build with Verilator and slang
 lint:

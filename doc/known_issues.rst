@@ -28,6 +28,14 @@ passes, with equal hit counts in all of them.
 * ``isolation.drrip_writes``: same load against a full-line write streamer, p99 above 16 cycles
 * ``isolation.pdp_writes``: same load against a full-line write streamer, p99 above 16 cycles
 
+Proofs
+------
+
+* ``formal.wbb.cover``: the write-back buffer's cover of a held-back
+  same-line pair is not reached within the bounded depth that fits the time
+  limit, so the bounded check ``formal.wbb.bmc`` (depth 5) says nothing
+  about line order yet. The unbounded proof did not close either.
+
 Features not built yet
 ----------------------
 

@@ -8,3 +8,6 @@ dv/checkers/atc_regs_chk.sv
 dv/checkers/atc_resp_chk.sv
 dv/checkers/atc_tagpipe_chk.sv
 dv/checkers/atc_wbb_chk.sv
++incdir+dv/formal
+dv/formal/atc_fe_order_prop.sv
+dv/formal/atc_wbb_prop.sv

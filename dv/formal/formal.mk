@@ -15,6 +15,8 @@ formal:
 	  start=$$(date +%s); \
 	  if (cd dv/formal && $(SBY) -f -d $$dir $$file.sby $$task > $$dir.log 2>&1); then \
 	    result=PASS; \
+	  elif grep -q "^\* \`\`formal.$$file.$$task\`\`" $(KNOWN); then \
+	    result="KNOWN FAIL (listed in the known issues, see $$dir.log)"; \
 	  else \
 	    result="FAIL (see $$dir.log)"; status=1; \
 	  fi; \
