@@ -237,6 +237,11 @@ module tb_atc_tagpipe #(
   int protected_bypasses = 0;
   int protected_hits = 0;
   int state_rows = 0;
+  int maint_cleans = 0;
+  int maint_invalidates = 0;
+  int maint_setway = 0;
+  int maint_returns = 0;
+  int maint_absent = 0;
   int policies_run = 0;
 
   int seed;
@@ -585,6 +590,60 @@ module tb_atc_tagpipe #(
         state_rows++;
       end
 
+      // A range lookup acts on the way its line hits and waits while the
+      // line is in an MSHR; a set/way lookup acts on its way and waits while
+      // the way is reserved. A clean needs a buffer entry under class 0.
+      OP_MAINT: begin
+        bit range;
+        logic [1:0] mop;
+        int way;
+        bit pending;
+        bit present;
+        bit write_back;
+        range = op.idx[5:4] == 2'b00;
+        mop   = range ? op.idx[1:0] : op.idx[5:4];
+        if (range) begin
+          way = -1;
+          for (int w = 0; w < WAYS; w++) begin
+            if (ref_valid[set][w] && ref_tag[set][w] == tag) way = w;
+          end
+          pending = mshr_of(op.laddr) >= 0;
+        end else begin
+          way = int'(op.idx[3:0]);
+          pending = ref_pending(set) [way];
+          maint_setway++;
+        end
+        present = way >= 0 && ref_valid[set][way];
+        write_back = mop[0] && present && ref_dirty[set][way];
+        if (pending || (write_back && !wbb_ok)) begin
+          out.kind = KIND_RETURN;
+          maint_returns++;
+        end else begin
+          out.kind = KIND_OTHER;
+          if (!present) maint_absent++;
+          if (present) begin
+            out.way = way[WAY_W-1:0];
+          end
+          if (write_back) begin
+            out.evict_dirty = 1'b1;
+            out.evict_laddr = {ref_tag[set][way], op.laddr[SET_W-1:0]};
+            out.wbb_idx = wbb_free_idx;
+            upd.wbb_alloc = 1'b1;
+            upd.wbb_idx = wbb_free_idx;
+            upd.wbb_line = out.evict_laddr;
+            ref_dirty[set][way] = 1'b0;
+            maint_cleans++;
+          end
+          if (mop[1] && present) begin
+            out.evict = 1'b1;
+            out.evict_laddr = {ref_tag[set][way], op.laddr[SET_W-1:0]};
+            ref_valid[set][way] = 1'b0;
+            ref_dirty[set][way] = 1'b0;
+            maint_invalidates++;
+          end
+        end
+      end
+
       default: begin
         out.kind = KIND_OTHER;
       end
@@ -779,6 +838,28 @@ module tb_atc_tagpipe #(
     return op;
   endfunction
 
+  // Maintenance as the engine issues it, often on the line just looked up
+  function automatic op_t make_maint();
+    op_t op;
+    logic [1:0] mop;
+    op = '{default: '0};
+    op.valid = 1'b1;
+    op.op = OP_MAINT;
+    mop = 2'($urandom_range(3, 1));
+    if ($urandom_range(1) == 0) begin
+      if (last_issued.valid && last_issued.op != OP_INIT && $urandom_range(99) < 40) begin
+        op.laddr = last_issued.laddr;
+      end else begin
+        op.laddr = pool_line($urandom_range(POOL_SETS - 1), $urandom_range(POOL_TAGS - 1));
+      end
+      op.idx = {4'd0, mop};
+    end else begin
+      op.laddr = LADDR_W'(set_pool[$urandom_range(POOL_SETS-1)]);
+      op.idx   = {mop, 4'($urandom_range(WAYS - 1))};
+    end
+    return op;
+  endfunction
+
   function automatic op_t next_random_op();
     op_t op;
     int  installable[$];
@@ -809,12 +890,7 @@ module tb_atc_tagpipe #(
       return op;
     end
 
-    if ($urandom_range(99) < 2) begin
-      op.valid = 1'b1;
-      op.op = OP_MAINT;
-      op.laddr = pool_line($urandom_range(POOL_SETS - 1), $urandom_range(POOL_TAGS - 1));
-      return op;
-    end
+    if ($urandom_range(99) < 4) return make_maint();
 
     // State rows in traffic, although a policy change only writes them while idle
     if ($urandom_range(199) == 0) begin
@@ -971,6 +1047,17 @@ module tb_atc_tagpipe #(
     return op;
   endfunction
 
+  function automatic logic [WAY_W-1:0] way_of(logic [LADDR_W-1:0] laddr);
+    int set;
+    set = int'(laddr[SET_W-1:0]);
+    for (int w = 0; w < WAYS; w++) begin
+      if (ref_valid[set][w] && ref_tag[set][w] == laddr[LADDR_W-1:SET_W]) return w[WAY_W-1:0];
+    end
+    $error("line %h is in no way", laddr);
+    errors++;
+    return '0;
+  endfunction
+
   function automatic int mshr_of(logic [LADDR_W-1:0] laddr);
     for (int m = 0; m < MSHRS; m++) begin
       if (mshr_in_cam[m] && mshr_line[m] == laddr) return m;
@@ -980,11 +1067,31 @@ module tb_atc_tagpipe #(
 
   op_t plan_ops[$];
   logic [KIND_W-1:0] plan_kinds[$];
+  int plan_way_of[int];
+  int plan_done = 0;
 
   function automatic void plan(logic [OP_W-1:0] code, logic [CLS_W-1:0] cls, int tag_slot, bit full,
                                logic [KIND_W-1:0] kind);
     plan_ops.push_back(directed_op(code, cls, pool_line(0, tag_slot), full));
     plan_kinds.push_back(kind);
+  endfunction
+
+  function automatic void plan_maint_range(int tag_slot, logic [1:0] mop, logic [KIND_W-1:0] kind);
+    op_t op;
+    op = directed_op(OP_MAINT, 4'd0, pool_line(0, tag_slot), 1'b0);
+    op.idx = {4'd0, mop};
+    plan_ops.push_back(op);
+    plan_kinds.push_back(kind);
+  endfunction
+
+  // Set/way form on the way that holds the line when the operation issues
+  function automatic void plan_maint_setway(int tag_slot, logic [1:0] mop, logic [KIND_W-1:0] kind);
+    op_t op;
+    op = directed_op(OP_MAINT, 4'd0, LADDR_W'(set_pool[0]), 1'b0);
+    op.idx = {mop, 4'd0};
+    plan_ops.push_back(op);
+    plan_kinds.push_back(kind);
+    plan_way_of[plan_ops.size()-1] = tag_slot;
   endfunction
 
   function automatic void plan_idle(int n);
@@ -999,10 +1106,15 @@ module tb_atc_tagpipe #(
   task automatic run_plan();
     op_t op;
     int  m;
+    plan_done = 0;
     while (plan_ops.size() > 0) begin
       op = plan_ops.pop_front();
       if (op.valid) directed_expect.push_back(plan_kinds[0]);
       void'(plan_kinds.pop_front());
+      if (plan_way_of.exists(plan_done)) begin
+        op.idx[WAY_W-1:0] = way_of(pool_line(0, plan_way_of[plan_done]));
+      end
+      plan_done++;
       if (op.valid && op.op == OP_INSTALL) begin
         m = mshr_of(op.laddr);
         op.idx = IDX_W'(m);
@@ -1010,6 +1122,7 @@ module tb_atc_tagpipe #(
       end
       cycle(op);
     end
+    plan_way_of.delete();
     if (directed_expect.size() != 0) begin
       $error("directed cases left %0d outcomes unchecked", directed_expect.size());
       errors++;
@@ -1036,6 +1149,22 @@ module tb_atc_tagpipe #(
     plan(OP_WRITE, 4'd0, WAYS + 1, 1'b1, KIND_FULL_WRITE);
     plan(OP_READ, 4'd1, WAYS + 2, 1'b0, KIND_ALLOC);
     plan(OP_READ, 4'd0, 3, 1'b0, KIND_RETURN);
+    plan_idle(3);
+    run_plan();
+
+    // Maintenance: clean a dirty line and hit it at once, clean and
+    // invalidate it by set and way and find it in the buffer in the next
+    // cycle, then invalidate a dirty line that is not written back
+    plan(OP_WRITE, 4'd0, WAYS + 3, 1'b1, KIND_FULL_WRITE);
+    plan_maint_range(WAYS + 3, 2'd1, KIND_OTHER);
+    plan(OP_READ, 4'd0, WAYS + 3, 1'b0, KIND_HIT);
+    plan(OP_WRITE, 4'd0, WAYS + 3, 1'b0, KIND_HIT);
+    plan_maint_setway(WAYS + 3, 2'd3, KIND_OTHER);
+    plan(OP_READ, 4'd0, WAYS + 3, 1'b0, KIND_RETURN);
+    plan(OP_WRITE, 4'd0, WAYS + 4, 1'b1, KIND_FULL_WRITE);
+    plan_maint_range(WAYS + 4, 2'd2, KIND_OTHER);
+    plan(OP_READ, 4'd0, WAYS + 4, 1'b0, KIND_ALLOC);
+    plan_maint_range(WAYS + 4, 2'd3, KIND_RETURN);
     plan_idle(3);
     run_plan();
     steady_env = 1'b0;
@@ -1186,6 +1315,11 @@ module tb_atc_tagpipe #(
     protected_bypasses = 0;
     protected_hits = 0;
     state_rows = 0;
+    maint_cleans = 0;
+    maint_invalidates = 0;
+    maint_setway = 0;
+    maint_returns = 0;
+    maint_absent = 0;
   endfunction
 
   function automatic string policy_name(int code);
@@ -1217,6 +1351,11 @@ module tb_atc_tagpipe #(
     require("merge right after same line", alloc_then_same_line, 20);
     require("resets in traffic", resets_done, 1);
     require("state rows in traffic", state_rows, 20);
+    require("maintenance cleans", maint_cleans, 20);
+    require("maintenance invalidates", maint_invalidates, 20);
+    require("maintenance by set and way", maint_setway, 100);
+    require("maintenance returns", maint_returns, 10);
+    require("maintenance on absent lines", maint_absent, 50);
     case (policy)
       POLICY_LRU, POLICY_SRRIP: begin
       end
