@@ -907,7 +907,7 @@ module tb_mshr #(
       if (cfg_mode == CFG_POOL && n % 2000 == 0) begin
         pool_config();
         n_cfg_change++;
-      end else if (cfg_mode == CFG_POOL && n % 100 == 50) begin
+      end else if (cfg_mode == CFG_POOL && n % 25 == 10) begin
         nudge_reserve();
         n_cfg_change++;
       end
@@ -1080,7 +1080,9 @@ module tb_mshr #(
           knob_reset_per_mil = 1;
         end
       endcase
-      run_phase(name, cycles, cfg_mode);
+      // The pool phase runs longer because a quota raised while the pool is
+      // at its edge, followed by two retirements of one class, is rare
+      run_phase(name, (cfg_mode == CFG_POOL) ? 3 * cycles : cycles, cfg_mode);
     end
 
     $display(
