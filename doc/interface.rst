@@ -399,67 +399,67 @@ registers are ignored and answered PSLVERR. PSTRB must be all ones on writes;
 other strobes give PSLVERR and no write. Every access completes with PREADY
 high in its access phase (no wait states).
 
-============  =================  ======  ========  ============================
-Offset        Name               Access  Reset     Fields
-============  =================  ======  ========  ============================
-0x000         ID                 RO      0x41544301 Identification
-0x004         CONFIG             RO      see text  [3:0] SET_W, [12:8] ways - 1,
-                                                    [20:16] MSHRs - 1,
-                                                    [27:24] classes - 1
-0x008         CTRL               RW      0         [2:0] POLICY, [8] QUIESCE
-0x00C         STATUS             RO      0         [0] READY, [1] IDLE,
-                                                    [2] STATE_RESET, [3]
-                                                    MAINT_BUSY
-0x010         IRQ_STATUS         W1C     0         [0] MAINT_DONE, [1]
-                                                    ECC_CORR, [2] ECC_UNCORR,
-                                                    [3] FILL_ERR, [4] WB_ERR,
-                                                    [5] POISON_LOST
-0x014         IRQ_MASK           RW      0         same bits as IRQ_STATUS
-0x018         EPSILON            RW      1         [1:0] 0: 1/16, 1: 1/32,
-                                                    2: 1/64, 3: 1/128
-0x01C         PDP_CFG            RW      see text  [3:0] COVER (sixteenths,
-                                                    reset 14), [31:16] EPOCH
-0x020         WB_CAP             RW      8         [4:0] write-back entries a
-                                                    class may hold, 1 to 16
-0x024         MAINT_CMD          RW      0         [1:0] OP, [4] RANGE,
-                                                    [31] START (reads 1
-                                                    while busy)
-0x028         MAINT_SETWAY       RW      0         [15:0] set, [19:16] way
-0x02C         MAINT_ADDR_LO      RW      0         [31:6] first line address
-0x030         MAINT_ADDR_HI      RW      0         [15:0] address bits [47:32]
-0x034         MAINT_COUNT        RW      0         lines in the range
-0x040         ECC_CORR           RW      0         corrected words (write clears)
-0x044         ECC_UNCORR         RW      0         uncorrectable reads (write
-                                                    clears)
-0x048         ERR_ADDR_LO        RO      0         [31:0] address bits of the
-                                                    first error's line
-0x04C         ERR_ADDR_HI        RO      0         [15:0] address bits [47:32],
-                                                    [31] VALID (write 1 to
-                                                    ERR_ADDR_HI clears)
-0x054         POISON_LOST        RW      0         poisoned lines not listed
-                                                    because the table was full
-                                                    (write clears)
-0x058         ERR_INJECT         RW      0         [0] SINGLE, [1] DOUBLE,
-                                                    [6:4] WORD; SINGLE and
-                                                    DOUBLE clear when used
-0x060         POISON_IDX         RW      0         [2:0] poison table entry
-                                                    shown in POISON_ADDR and
-                                                    cleared by POISON_CLEAR
-0x064         POISON_ADDR_LO     RO      0         [31:0] address bits of the
-                                                    selected entry's line
-0x068         POISON_ADDR_HI     RO      0         [15:0] address bits [47:32],
-                                                    [31] VALID
-0x06C         POISON_CLEAR       WO      0         [0] write 1 to clear the
-                                                    selected entry; reads zero
-0x100 + 4c    WAY_MASK[c]        RW      0xFFFF    [15:0] ways class c may
-                                                    allocate in
-0x140 + 4c    MSHR_QUOTA[c]      RW      see text  [5:0] RESERVE (reset 1),
-                                                    [13:8] MAX (reset 16)
-0x200 + 16c   HIT[c]             RW      0         hits of class c
-0x204 + 16c   MISS[c]            RW      0         misses of class c
-0x208 + 16c   BYPASS[c]          RW      0         bypasses of class c
-0x20C + 16c   EVICT[c]           RW      0         valid lines class c replaced
-============  =================  ======  ========  ============================
+============  =================  ======  ==========  ============================
+Offset        Name               Access  Reset       Fields
+============  =================  ======  ==========  ============================
+0x000         ID                 RO      0x41544301  Identification
+0x004         CONFIG             RO      see text    [3:0] SET_W, [12:8] ways - 1,
+                                                      [20:16] MSHRs - 1,
+                                                      [27:24] classes - 1
+0x008         CTRL               RW      0           [2:0] POLICY, [8] QUIESCE
+0x00C         STATUS             RO      0           [0] READY, [1] IDLE,
+                                                      [2] STATE_RESET, [3]
+                                                      MAINT_BUSY
+0x010         IRQ_STATUS         W1C     0           [0] MAINT_DONE, [1]
+                                                      ECC_CORR, [2] ECC_UNCORR,
+                                                      [3] FILL_ERR, [4] WB_ERR,
+                                                      [5] POISON_LOST
+0x014         IRQ_MASK           RW      0           same bits as IRQ_STATUS
+0x018         EPSILON            RW      1           [1:0] 0: 1/16, 1: 1/32,
+                                                      2: 1/64, 3: 1/128
+0x01C         PDP_CFG            RW      see text    [3:0] COVER (sixteenths,
+                                                      reset 14), [31:16] EPOCH
+0x020         WB_CAP             RW      8           [4:0] write-back entries a
+                                                      class may hold, 1 to 16
+0x024         MAINT_CMD          RW      0           [1:0] OP, [4] RANGE,
+                                                      [31] START (reads 1
+                                                      while busy)
+0x028         MAINT_SETWAY       RW      0           [15:0] set, [19:16] way
+0x02C         MAINT_ADDR_LO      RW      0           [31:6] first line address
+0x030         MAINT_ADDR_HI      RW      0           [15:0] address bits [47:32]
+0x034         MAINT_COUNT        RW      0           lines in the range
+0x040         ECC_CORR           RW      0           corrected words (write clears)
+0x044         ECC_UNCORR         RW      0           uncorrectable reads (write
+                                                      clears)
+0x048         ERR_ADDR_LO        RO      0           [31:0] address bits of the
+                                                      first error's line
+0x04C         ERR_ADDR_HI        RO      0           [15:0] address bits [47:32],
+                                                      [31] VALID (write 1 to
+                                                      ERR_ADDR_HI clears)
+0x054         POISON_LOST        RW      0           poisoned lines not listed
+                                                      because the table was full
+                                                      (write clears)
+0x058         ERR_INJECT         RW      0           [0] SINGLE, [1] DOUBLE,
+                                                      [6:4] WORD; SINGLE and
+                                                      DOUBLE clear when used
+0x060         POISON_IDX         RW      0           [2:0] poison table entry
+                                                      shown in POISON_ADDR and
+                                                      cleared by POISON_CLEAR
+0x064         POISON_ADDR_LO     RO      0           [31:0] address bits of the
+                                                      selected entry's line
+0x068         POISON_ADDR_HI     RO      0           [15:0] address bits [47:32],
+                                                      [31] VALID
+0x06C         POISON_CLEAR       WO      0           [0] write 1 to clear the
+                                                      selected entry; reads zero
+0x100 + 4c    WAY_MASK[c]        RW      0xFFFF      [15:0] ways class c may
+                                                      allocate in
+0x140 + 4c    MSHR_QUOTA[c]      RW      see text    [5:0] RESERVE (reset 1),
+                                                      [13:8] MAX (reset 16)
+0x200 + 16c   HIT[c]             RW      0           hits of class c
+0x204 + 16c   MISS[c]            RW      0           misses of class c
+0x208 + 16c   BYPASS[c]          RW      0           bypasses of class c
+0x20C + 16c   EVICT[c]           RW      0           valid lines class c replaced
+============  =================  ======  ==========  ============================
 
 Notes on the registers:
 

@@ -71,7 +71,7 @@ module atc_mshr #(
 
     // Completed lines and copies
     output wire [ 31:0] mshr_done,
-    output wire [ 63:0] mshr_status,
+    output reg  [ 63:0] mshr_status,
     input  wire [  4:0] copy_rd_idx,
     output wire [511:0] copy_rd_data,
     input  wire         copy_done_valid,
@@ -466,10 +466,17 @@ module atc_mshr #(
   // Waiting reads are answered only once the install has passed S3, so a
   // requester that waits for its data always finds the line in the tags
   assign mshr_done = entry_valid & entry_installed;
-  assign mshr_status = entry_status;
+  // Any failed fill answers SLVERR upstream, DECERR from memory included
+  always @* begin : status_map
+    integer entry;
+    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
+      mshr_status[entry*2+:2] =
+          (entry_status[entry*2+:2] == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR;
+    end
+  end
   assign copy_rd_data = entry_line[copy_rd_idx*LINE_W+:LINE_W];
 
-  assign s3_inst_resp = entry_status[install_idx*2+:2];
+  assign s3_inst_resp = (entry_status[install_idx*2+:2] == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR;
   assign s3_inst_bypass = entry_bypass[install_idx];
   assign s3_inst_dirty = entry_dirty[install_idx];
   assign s3_inst_data = entry_line[install_idx*LINE_W+:LINE_W];

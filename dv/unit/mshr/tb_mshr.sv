@@ -453,7 +453,7 @@ module tb_mshr #(
 
     for (int i = 0; i < MSHRS; i++) begin
       done[i] = m_valid[i] && m_installed[i];
-      if (done[i] && mshr_status[i*2+:2] != entry_status(i)) begin
+      if (done[i] && mshr_status[i*2+:2] != ((entry_status(i) == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR)) begin
         fail($sformatf("status of %0d is %0d, expected %0d", i, mshr_status[i*2+:2], entry_status(i)
              ));
       end
@@ -514,7 +514,7 @@ module tb_mshr #(
       fail($sformatf("poison entry %0d line", poison_idx));
     if (s3_valid && s3_kind == KIND_INSTALL) begin
       int i = s3_idx[MSHR_W-1:0];
-      if (s3_inst_resp !== entry_status(i)) fail("install status");
+      if (s3_inst_resp !== ((entry_status(i) == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR)) fail("install status");
       if (s3_inst_dirty !== (m_mask[i] != '0)) fail("install dirty");
       if (s3_inst_data !== m_line[i]) fail("install data");
     end
