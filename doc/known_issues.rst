@@ -32,9 +32,11 @@ Proofs
 ------
 
 * ``formal.wbb.cover``: the write-back buffer's cover of a held-back
-  same-line pair is not reached within the bounded depth that fits the time
-  limit, so the bounded check ``formal.wbb.bmc`` (depth 5) says nothing
-  about line order yet. The unbounded proof did not close either.
+  same-line pair is reached only at step 5, after about four minutes, close
+  to the task's 300 s limit, so the task can fail on a loaded machine. The
+  bounded check ``formal.wbb.bmc`` (depth 5) ends before such a pair can
+  form, so it says little about line order yet, and the unbounded proof did
+  not close.
 
 Features not built yet
 ----------------------
