@@ -192,11 +192,64 @@ Design review row 8 (refused quota writes,   regs, random_multi.tight_quota
 a held class released)
 ===========================================  =================================
 
+Further tests
+-------------
+
+Three more groups of tests run in the same testbench and take their expected
+values from the same model and scoreboard. Each is a class that extends the
+one before, so a test name it does not know falls through to the earlier
+dispatch.
+
+================================  ============================================
+Test                              What it checks
+================================  ============================================
+policy_exact.*                    Exact prediction of every lookup, victim,
+                                  bypass and read under SRRIP, BRRIP, DRRIP
+                                  and PDP, with PSEL movement, BRRIP draws and
+                                  at least two PD changes seen, and the
+                                  counters compared at the end
+repl_loop                         DRRIP, a loop over 1.5 times a class's
+                                  capacity; hits from the fourth pass on must
+                                  reach 40 %
+repl_scan.*                       SRRIP and DRRIP, a working set of half the
+                                  capacity interleaved with a scan of four
+                                  times it; working-set hits must reach 85 %
+isolation.*                       A streaming class at its MSHR share (or a
+                                  full-line write streamer) against another
+                                  class's hits: p99 latency at most 16 cycles
+                                  and equal hit counts. The ``_light``
+                                  variants offer one protected read every
+                                  three cycles, the others one every 1.5
+rv1_single_id_quota               Design review row 1, exactly
+rv2_partial_burst                 Design review row 2: partial writes one to
+                                  three cycles apart, and an eviction right
+                                  behind them
+rv3_bank_writes                   Design review row 3: a long run of partial
+                                  writes to one bank
+corner_*                          The corner cases of the requirements: every
+                                  eligible way pending, a hit next to a fill,
+                                  polling a line held in the write-back
+                                  buffer, a zero way mask, reset with every
+                                  MSHR busy
+second_review_*                   Second review cases 1 and 3
+maint_setway, maint_range         Clean, invalidate and both, by set and way
+                                  and by range alongside traffic, checked
+                                  against memory when done is reported
+maint_done_wb                     Design review row 7 and second review case
+                                  4: done waits for the write-backs' B
+mode_change, quiesce              The policy change under quiesce with its
+                                  state reset, and quiesce under traffic
+counters_random                   The counter registers against the
+                                  scoreboard in all five modes
+reset_mid_maint                   Reset during a range command and during a
+                                  state reset, then an access in the first
+                                  cycle the ports accept
+================================  ============================================
+
 Not covered here
 ----------------
 
-These tests do not cover the replacement policies other than LRU (the slice
-accepts only LRU so far), maintenance operations, quiesce and policy change,
-the poison table, the isolation targets and the replacement targets. The
-directed cases of design review rows 1, 2, 3, 7 and 9 with their exact
-timing also belong to other tests.
+No top-level test writes back a dirty line with an uncorrectable word or
+gets an error B on a write-back, so the poison table is checked only by the
+MSHR file's own testbench. Layout, gate-level simulation and equivalence
+checks are not run.
