@@ -80,9 +80,20 @@ The tools that run each step, and their versions, are listed in
 |---|---|---|---|
 | Unloaded read hit, AR handshake to R handshake | at most 10 cycles | 8 cycles | `make test` (`perf_latency`) |
 | R channel busy, all-hit reads from four classes, 20,000 cycles | at least 95% | 100.00% | `make test` (`perf_throughput`) |
+| DRRIP loop over 1.5 times a class's capacity, hits from pass 4 | at least 40% | 43.8% | `make test` (`repl_loop`) |
+| Working set with a 4x scan, working-set hits, SRRIP / DRRIP | at least 85% | 87.5% / 87.2% | `make test` (`repl_scan.*`) |
+| Isolation, protected p99 hit latency with a streamer, one read every 3 cycles | at most 16 cycles | 9 to 11 cycles, equal hit counts | `make test` (`isolation.*_light`) |
+| Isolation, protected p99 hit latency with a streamer, one read every 1.5 cycles | at most 16 cycles | 87 to 119 cycles (missed) | `make test` (`isolation.*`) |
+| RTL line and branch coverage over the test list | at least 90% | 97.0% lines, 99.8% branches, 39 of 39 cover points | `make coverage` |
 | Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +4 ps | `make synth` |
 | Cells and area, full size | | 241,428 cells, 461,218 um2 | `make synth` |
 | Setup slack at 2.78 ns, 128 KiB build | 0 ps or more | +6.7 ps | `make synth-small` |
 
 The synthesis slack is the tool's estimate including the buffers, wires and
-clock tree that layout will add. Layout (`make pnr`) has not been run.
+clock tree that layout will add, measured before the policy learning unit,
+the poison table and maintenance were added; it has not been measured again
+since. Layout (`make pnr`) has not been run. The isolation miss at the
+heavier load is a capacity limit: the protected reads and the streamer's
+lookups and installs together ask for more than one lookup a cycle.
+`make formal` proves the front end's per-ID order structure at four entries
+and checks the write-back buffer's per-line order to depth 5.
