@@ -307,8 +307,11 @@ counts in ``ECC_UNCORR``), and memory then stores the bad word under good
 check bits. Its line is put into the poison table so that the bad data never
 comes back as OKAY. The line of a write-back that memory answers with an error
 goes into the table too, because memory now holds stale data. The table holds
-8 lines. A listed line is not in the cache, since it was just evicted, so its
-next read or partial write misses and its fill is treated like a failed fill.
+8 lines. A listed line is normally not in the cache, since it was just
+evicted, so its next read or partial write misses and its fill is treated
+like a failed fill. A maintenance clean (without invalidate) of such a line
+leaves it valid in the cache, where its reads keep getting SLVERR from the
+uncorrectable word until a full-line write replaces it.
 The line is not installed, every read waiting for it gets SLVERR and every
 write merged into it gets SLVERR. The rule holds from the eviction on,
 because until the write-back's B the line sits in the write-back buffer and
@@ -356,6 +359,10 @@ PSLVERR, as is a range with ``MAINT_COUNT`` 0.
 * Clean and invalidate writes a dirty line back and makes the line invalid.
 * A line that is not in the cache is left alone. A line whose fetch is in
   flight is handled once it has been installed.
+
+A clean that writes a line back takes a write-back buffer entry charged to
+class 0. While no entry is free, or class 0 holds ``WB_CAP`` entries, the
+clean waits and its line is looked up again later.
 
 Maintenance lookups run alongside traffic and take one slot in eight while
 requests compete for the pipeline. They change no replacement state and no

@@ -31,7 +31,12 @@ Module             Owns
 ``atc_memif``      downstream AR/R/AW/W/B
 ``atc_resp``       per-entry response state, read reorder buffer, copy engine,
                    R and B schedulers
-``atc_regs``       APB4 register file, counters, error log, init sweep
+``atc_regs``       APB4 register file, counters, error log, init and state
+                   sweeps
+``atc_maint``      maintenance commands: one lookup per line, retries of
+                   lines that wait, the done rule
+``atc_learn``      DRRIP selectors, class LFSRs, PDP sampler, histograms and
+                   protecting distances
 =================  ===============================================================
 
 Pipeline timing
@@ -184,6 +189,22 @@ that a write merged. The write-back buffer asks for downstream writes on
 ``wb_req_*``; the memory manager reads its beats on ``wb_rd_*`` (data one
 cycle after the request) and reports each B on ``wb_done_*``. A bypassed
 write's B is passed on as ``wbb_bdone_*``.
+
+Maintenance
+~~~~~~~~~~~
+
+``atc_maint`` sits between the register file's sweep rows, which always win,
+and the front end's maintenance port. A maintenance lookup carries its
+command in ``maint_req_idx``, which the front end passes on as ``iss_idx``:
+``{OP, WAY}`` in set/way form, ``{2'b00, 2'b00, OP}`` in range form (a zero
+in bits [5:4] marks the range form, since OP 0 is never issued). In S3 a
+clean of a valid dirty line sets ``s3_evict_dirty`` with the line in
+``s3_evict_laddr`` and clears the dirty bit, so the data unit reads the line
+in D1 and the write-back buffer takes it as it takes a dirty victim. An
+invalidate clears the valid bit and sets ``s3_evict``. A line that is pending,
+or a clean with no buffer entry, returns to the engine, never to a class
+queue. When the last lookup has completed, the engine takes the buffer's
+``wbb_valid`` mask and waits for a B on each of those entries.
 
 Policy learning
 ~~~~~~~~~~~~~~~
