@@ -85,14 +85,15 @@ The tools that run each step, and their versions, are listed in
 | Isolation, protected p99 hit latency with a streamer, one read every 3 cycles | at most 16 cycles | 9 to 11 cycles, equal hit counts | `make test` (`isolation.*_light`) |
 | Isolation, protected p99 hit latency with a streamer, one read every 1.5 cycles | at most 16 cycles | 87 to 119 cycles (missed) | `make test` (`isolation.*`) |
 | RTL line and branch coverage over the test list | at least 90% | 97.0% lines, 99.8% branches, 39 of 39 cover points | `make coverage` |
-| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +4 ps | `make synth` |
-| Cells and area, full size | | 241,428 cells, 461,218 um2 | `make synth` |
-| Setup slack at 2.78 ns, 128 KiB build | 0 ps or more | +6.7 ps | `make synth-small` |
+| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +57 ps (MSHR install offer to the arbiter's eligibility) | `make synth` |
+| Cells and area, full size | | 389,982 cells, 486,203 um2 | `make synth` |
+| Setup slack at 2.78 ns, 128 KiB build, before the learning unit and maintenance | 0 ps or more | +6.7 ps | `make synth-small` |
 
 The synthesis slack is the tool's estimate including the buffers, wires and
-clock tree that layout will add, measured before the policy learning unit,
-the poison table and maintenance were added; it has not been measured again
-since. Layout (`make pnr`) has not been run. The isolation miss at the
+clock tree that layout will add. Before that repair the worst slack is
+-391 ps, because wide nets carry no buffers yet. The 128 KiB figure was
+measured before the learning unit, the poison table and maintenance were
+added and has not been measured again. Layout (`make pnr`) has not been run. The isolation miss at the
 heavier load is a capacity limit: the protected reads and the streamer's
 lookups and installs together ask for more than one lookup a cycle.
 `make formal` proves the front end's per-ID order structure at four entries
