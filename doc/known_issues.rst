@@ -60,8 +60,13 @@ Weaknesses
 * The isolation target is met only while the protected class leaves room in
   the pipeline (see the failing tests above). The tag pipeline serves one
   lookup a cycle, and a streaming class spends two slots per miss.
-* The synthesis estimate of the full slice meets 2.78 ns with a few
-  picoseconds to spare (``make synth``), so layout may find violations.
+* The synthesis estimate of the full slice meets 2.78 ns with 57 ps to
+  spare (``make synth``); before repair of wide nets the worst slack is
+  -391 ps, so layout may find violations.
+* A clean-only maintenance command takes write-back buffer entries charged
+  to class 0, so a large clean can make class 0's own dirty evictions wait.
+* The learning unit's sampler RAM (512 rows of 160 bits) has no macro
+  mapping and is built from flops in synthesis.
 * The learning unit's histogram walk was exercised with walks of up to about
   48 bins; a full 64-bin walk does not happen with four sampler entries per
   row.
