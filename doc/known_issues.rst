@@ -65,8 +65,6 @@ Weaknesses
   -391 ps, so layout may find violations.
 * A clean-only maintenance command takes write-back buffer entries charged
   to class 0, so a large clean can make class 0's own dirty evictions wait.
-* The learning unit's sampler RAM (512 rows of 160 bits) has no macro
-  mapping and is built from flops in synthesis.
 * The learning unit's histogram walk was exercised with walks of up to about
   48 bins; a full 64-bin walk does not happen with four sampler entries per
   row.
