@@ -61,6 +61,12 @@ def snapshot(source, folder):
                 os.makedirs(os.path.join(folder, os.path.dirname(name)), exist_ok=True)
                 shutil.copy2(os.path.join(ROOT, name), os.path.join(folder, name))
 
+    # Date every file now, so a baseline left from an older snapshot is rebuilt
+    now = time.time()
+    for directory, _, names in os.walk(folder):
+        for name in names:
+            os.utime(os.path.join(directory, name), (now, now))
+
 
 def apply_mutant(copy, row):
     """Put the new text on the drawn line. The line is found by its text if it moved."""
@@ -135,8 +141,8 @@ def kill_reason(text):
         if "watchdog:" in line:
             return "watchdog"
     for line in text.split("\n"):
-        if line.startswith("%Error: dv/checkers/"):
-            return "assertion in " + os.path.basename(line.split(":")[1])
+        if "Assertion failed in" in line and "atc_tb_pkg" not in line:
+            return "assertion in " + line.split("%Error: ", 1)[-1].split(":")[0]
     for line in text.split("\n"):
         if line.startswith("ERROR"):
             return "testbench error"
@@ -186,6 +192,9 @@ def run_mutant(opts, row, source, baseline_seconds, tests):
 
     args = tests[row["test"]]
     objects = os.path.join(folder, "obj")
+    # Start from the baseline objects with their times kept, so make compiles
+    # only the C++ files whose text the mutant changes
+    shutil.copytree(os.path.join(opts.build, "baseline", "obj"), objects, symlinks=True)
     binary = build(copy, objects, set_width(args), opts.build_jobs,
                    os.path.join(folder, "build.log"))
     if binary is None:
@@ -217,11 +226,19 @@ def main():
     parser.add_argument("--record", action="store_true",
                         help="write the results into mutants.tsv")
     parser.add_argument("--keep", action="store_true", help="keep each mutant's build")
+    parser.add_argument("--test", action="append", default=[],
+                        help="NAME or ID=NAME: run against another test, without recording")
     opts = parser.parse_args()
     opts.build = os.path.abspath(opts.build)
+    if opts.test and opts.record:
+        parser.error("--test results are not recorded")
 
     columns, rows = read_table()
     chosen = [row for row in rows if not opts.ids or row["id"] in opts.ids]
+    if opts.test:
+        other = dict(entry.split("=", 1) if "=" in entry else ("*", entry) for entry in opts.test)
+        chosen = [dict(row, test=other.get(row["id"], other.get("*", row["test"])))
+                  for row in chosen]
     tests = {name: args for name, args in read_list(TEST_LIST)}
     known = read_known(KNOWN)
     missing = sorted({row["test"] for row in chosen if row["test"] not in tests})
