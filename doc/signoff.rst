@@ -63,9 +63,9 @@ Classes                    a read or write lookup of each of the 16 classes
 Results
 ~~~~~~~
 
-Measured with ``make coverage`` on a copy of the working tree at commit
-9123c48 with changes of other units not yet committed (maintenance unit,
-learning unit wiring). All 26 tests of the list passed.
+Measured with ``make coverage`` in CI's way (a clean clone, ``bash
+.ci/run``) at commit 28adbbb. All 51 tests of the list passed and the 9
+listed isolation tests failed as listed.
 
 ========================  ===============  ===============
 File                      Lines            Branches
@@ -78,28 +78,28 @@ atc_fe_order.v            45/45            14/14
 atc_fe_classq.v           14/14            8/8
 atc_fe_arb.v              100/100          34/34
 atc_frontend.v            45/45            28/28
-atc_repl.v                131/138          38/38
-atc_learn_sampler.v       49/49            8/10
+atc_repl.v                138/138          38/38
+atc_learn_sampler.v       49/49            10/10
 atc_learn_hist.v          92/92            33/34
-atc_learn.v               42/88            9/18
-atc_tagpipe.v             175/175          87/90
-atc_mshr_entry.v          25/25            16/16
-atc_mshr.v                97/98            28/28
+atc_learn.v               47/88            18/18
+atc_tagpipe.v             175/175          90/90
+atc_mshr_entry.v          27/27            18/18
+atc_mshr.v                127/128          44/44
 atc_dwq.v                 16/16            10/10
 atc_data.v                125/125          48/48
 atc_wbb.v                 85/85            30/30
 atc_memif.v               81/81            28/28
 atc_resp.v                108/108          48/48
-atc_regs.v                138/138          30/32
-atc_maint.v               31/31            27/32
-Total                     1416/1470 96.3%  532/554 96.0%
+atc_regs.v                156/159          36/36
+atc_maint.v               31/31            32/32
+Total                     1478/1523 97.0%  575/576 99.8%
 ========================  ===============  ===============
 
-All 39 cover points were hit. The fill error install is the rarest, with 2
-hits, both from the ``errors`` test. The learning unit is the weakest file
-(47.7 % of its lines), because the tests run the LRU policy only, and its
-epoch walk and PD update are reached by its own unit testbench, which this
-target does not run.
+All 39 cover points were hit. The learning unit is the weakest file (53 % of
+its lines). Its case table of ageing thresholds has entries for protecting
+distances above about 46, which traffic through the ports does not seem to
+reach with four sampler entries per row; the missed lines were not traced
+one by one. No exclusion is used, so the file counts in full.
 
 Formal
 ------
@@ -193,29 +193,27 @@ Property               Meaning
 Results
 ~~~~~~~
 
-Measured with ``make formal`` on the working tree of commit 9123c48 (with
-other units' changes not yet committed), on a loaded machine. Each task must
-end in PASS, and an undecided proof fails the target.
+Measured with ``make formal`` in the same CI run at commit 28adbbb. Each task
+must end in PASS, and an undecided proof fails the target unless the task
+is listed in the known issues.
 
 =============  =====  ===================================  =======  ======
 File           Task   Kind                                 Result   Time
 =============  =====  ===================================  =======  ======
-fe_order.sby   prove  k-induction, depth 3, unbounded      PASS     25 s
-fe_order.sby   cover  both cover statements, depth 16      PASS     14 s
-wbb.sby        bmc    bounded, depth 5 from reset          PASS     95 s
-wbb.sby        cover  same-line pair held back, depth 7    FAIL     268 s
+fe_order.sby   prove  k-induction, depth 3, unbounded      PASS     6 s
+fe_order.sby   cover  both cover statements, depth 16      PASS     5 s
+wbb.sby        bmc    bounded, depth 5 from reset          PASS     54 s
+wbb.sby        cover  same-line pair held back, depth 7    PASS     234 s
 =============  =====  ===================================  =======  ======
 
-``make formal`` therefore fails. The write-back buffer check is too shallow
-to say anything about line order yet. Its cover statement (an entry offered
-while a loaded entry of another line waits behind an older one of its own)
-was not reached by step 4 and step 5 was still undecided when the run was
-stopped, and a copy of ``atc_wbb`` with the wait check taken out of
-``issuable`` passed the depth 5 task. Depth 6 took over 8 minutes in its
-last step. The cover task now stops after 300 s (``timeout``) and counts as
-a failure. What the wbb task does show is that nothing in the first five
-cycles after reset breaks the properties, and the same properties run on
-every cycle of every test in simulation, where all 26 tests pass.
+The write-back buffer check is still too shallow to say much about line
+order. Its cover statement (an entry offered while a loaded entry of another
+line waits behind an older one of its own) is reached only at step 5, so the
+depth 5 bounded check ends before such a pair forms, and a copy of
+``atc_wbb`` with the wait check taken out of ``issuable`` passed that task
+in an earlier run. The cover task stops after 300 s and took 234 s here and
+268 s (a failure) on a busier machine, so it is listed in the known issues.
+The same properties run on every cycle of every test in simulation.
 
 Not proved
 ~~~~~~~~~~
