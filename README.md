@@ -84,7 +84,7 @@ The tools that run each step, and their versions, are listed in
 | Working set with a 4x scan, working-set hits, SRRIP / DRRIP | at least 85% | 87.5% / 87.2% | `make test` (`repl_scan.*`) |
 | Isolation, protected p99 hit latency with a streamer, one read every 3 cycles | at most 16 cycles | 9 to 11 cycles, equal hit counts | `make test` (`isolation.*_light`) |
 | Isolation, protected p99 hit latency with a streamer, one read every 1.5 cycles | at most 16 cycles | 87 to 119 cycles (missed) | `make test` (`isolation.*`) |
-| RTL line and branch coverage over the test list | at least 90% | 97.0% lines, 99.8% branches, 39 of 39 cover points | `make coverage` |
+| RTL line and branch coverage over the test list | at least 90% | 97.1% lines, 99.8% branches, 39 of 39 cover points | `make coverage` |
 | Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +57 ps (MSHR install offer to the arbiter's eligibility) | `make synth` |
 | Cells and area, full size | | 389,982 cells, 486,203 um2 | `make synth` |
 | Setup slack at 2.78 ns, 128 KiB build, before the learning unit and maintenance | 0 ps or more | +6.7 ps | `make synth-small` |
