@@ -476,7 +476,7 @@ module atc_mshr #(
   end
   assign copy_rd_data = entry_line[copy_rd_idx*LINE_W+:LINE_W];
 
-  assign s3_inst_resp = (entry_status[install_idx*2+:2] == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR;
+  assign s3_inst_resp = mshr_status[install_idx*2+:2];
   assign s3_inst_bypass = entry_bypass[install_idx];
   assign s3_inst_dirty = entry_dirty[install_idx];
   assign s3_inst_data = entry_line[install_idx*LINE_W+:LINE_W];
