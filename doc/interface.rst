@@ -58,6 +58,10 @@ Port                Dir    Description
                            R, AW, W, B with the usual signals. ARLOCK,
                            ARCACHE, ARPROT, ARQOS and their AW counterparts
                            are accepted and ignored.
+``s_axi_arroom``    out    16 bits, one per class: a read of that class
+                           presented in this cycle enters a tracker at once
+                           (registered)
+``s_axi_awroom``    out    16 bits, the same for writes
 ``m_axi_*``         AXI4   Manager: 256-bit data, 48-bit address, 5-bit ID
 ``s_apb_*``         APB4   Completer: 12-bit address, 32-bit data, PSTRB,
                            PPROT (ignored), PREADY, PSLVERR
@@ -72,9 +76,10 @@ transaction in flight on both AXI ports, so the requesters and the memory
 controller must be reset together with the slice. There is no other reset
 domain.
 
-After ``rst_n`` rises the slice sweeps every set to invalid, which takes one
-cycle per set plus a few cycles of pipeline (about 1040 cycles at full size,
-140 in the 128 KiB build). During the sweep ARREADY, AWREADY and WREADY stay
+After ``rst_n`` rises the slice sweeps every set to invalid and, at the same
+time, clears the 512 PDP sampler histories. This takes one cycle per set or
+per history, whichever count is larger, plus a few cycles of pipeline (about
+1040 cycles at full size, 530 in the 128 KiB build). During the sweep ARREADY, AWREADY and WREADY stay
 low. They may rise in the first cycle after ``STATUS.READY`` is set, and a
 request presented then is accepted. The APB port is served from the first
 cycle after reset, during the sweep as well. Register writes during the sweep
@@ -84,9 +89,51 @@ Upstream requests
 -----------------
 
 Requests are single-beat whole lines (AxLEN = 0). The slice accepts one AR
-and one AW per cycle while it has a free read tracker (64) or write tracker
-(32). W beats are accepted in AW order, only after their AW (WREADY may wait
-for the matching AW).
+and one AW per cycle. Each accepted request holds a read tracker (64) or a
+write tracker (32) until its response has been sent, and the trackers are
+shared by the classes under the quotas below. W beats are accepted in AW
+handshake order, each only after its AW has entered a write tracker (WREADY
+may wait for the matching AW).
+
+Acceptance and class room
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each address channel has a two-entry holding buffer in front of the
+trackers. ARREADY and AWREADY are registers: they are high when the holding
+buffer has a free entry, and never depend on the request presented in the
+same cycle. An accepted request enters a tracker in the cycle of its
+handshake when its class may take one and no older request of the same class
+or ID waits in the holding buffer, so the buffer adds no latency. Otherwise
+it waits in the holding buffer. Each cycle the oldest waiting request whose
+class may take a tracker enters one. A waiting request may pass an older one
+of another class unless both carry the same ID.
+
+Class ``c`` may take a read tracker while it holds fewer than
+``RD_QUOTA[c].MAX`` of them and either fewer than ``RD_QUOTA[c].RESERVE`` or
+there are more free read trackers than the unused reserves of all classes
+together (a class's unused reserve is its RESERVE minus the trackers it
+holds, or zero). Write trackers follow the same rule with ``WR_QUOTA``. The
+rule is the one of the MSHR quotas, so every class can always take its
+reserve.
+
+``s_axi_arroom[c]`` is high in a cycle exactly when a read of class ``c``
+presented in that cycle, with ARREADY high, would enter a tracker in that
+cycle. It is a register, computed from the trackers held and the requests
+waiting at the end of the previous cycle. ``s_axi_awroom`` is the same for
+writes. Both are low while ARREADY or AWREADY is held low by reset, the init
+sweep, a state reset or ``CTRL.QUIESCE``.
+
+An interconnect that presents a request only when its class's room bit is
+high never sees ARREADY or AWREADY low outside reset, the sweeps and
+quiesce, and none of its requests waits in the holding buffer. An
+interconnect that ignores the bits can fill the holding buffer with requests
+of a class that has no room. The channel then stalls until that class frees
+a tracker, and requests of other classes wait behind it. For example, with
+``RD_QUOTA[3].MAX`` = 8 and eight reads of class 3 in flight, a ninth read
+of class 3 and a read of class 5 presented after it both wait in the
+holding buffer. The class 5 read enters a tracker in the next cycle, because
+it may pass the class 3 read, and a third request presented then is accepted
+into the buffer. A fourth sees ARREADY low until a class 3 read completes.
 
 * A read returns the whole 64-byte line in one beat, byte ``i`` of the line
   on RDATA[8i+7:8i], whatever ARSIZE and the low address bits are.
@@ -193,12 +240,32 @@ pending fill is never chosen as a victim.
 When a victim way holds a valid line, that line is evicted (counted as an
 eviction of the class that allocated). A dirty victim is written to memory
 through the write-back buffer. A read or write of a line that sits in the
-write-back buffer is a miss. A request that cannot proceed because a
-resource is busy (no MSHR under its class quota, no write-back buffer entry
-for a dirty victim or a bypassed write under the class cap, its line still in
-the write-back buffer, or a write to a line held by a bypass MSHR) waits in
-the slice and is looked up again later. It is counted only once, when its
-lookup finally completes. While one class waits, other classes proceed.
+write-back buffer is a miss. If the newest buffer entry of the line
+holds a whole line (a dirty victim or a cleaned line), the lookup completes
+like any other miss, and the line is copied into its MSHR from that entry
+instead of being fetched from memory. If the newest entry holds only a
+bypassed write's bytes, the request waits until that entry has its B.
+
+A request that cannot proceed waits in an eight-entry replay queue and is
+looked up again when the reason has cleared. The reasons are: no MSHR under
+its class quota, no write-back buffer entry under the class cap for a dirty
+victim or a bypassed write, its line in a write-back buffer entry that holds
+only a bypassed write, a write to a line held by a bypass MSHR, and an older
+waiting request for the same line. A waiting request is counted only once,
+when its lookup finally completes.
+
+* Requests waiting for one line are looked up again in the order in which
+  they first waited, and a later request to that line waits behind them.
+* Later requests of the same class to other lines, and every other class,
+  proceed meanwhile. In particular, later hits of a class that waits for an
+  MSHR complete without waiting.
+* A freed MSHR goes to the oldest waiting miss of its class that needs one
+  before any later miss of that class takes it.
+* Requests waiting because their class is at its MSHR maximum or its
+  write-back cap occupy at most four of the eight entries. When a request
+  finds no entry it may use, it goes back to the head of its class's queue,
+  and that class issues no new request until its own MSHR or buffer count
+  drops or a replay entry it may use frees. Other classes keep issuing.
 
 Victim choice
 ~~~~~~~~~~~~~
@@ -273,15 +340,30 @@ protected while its RPD is above 0.
   bypasses.
 
 The protecting distance is learned per class from 32 sampled sets, the sets
-with ``s[SET_W-6:0] == 0``. For each sampled set and class the slice keeps the
-class's access count to that set and the last four distinct lines that the
-class accessed there, each with the count at its last access. An access by
-class c to a sampled set increments that count. If its line is among the
-four, it is a reuse at distance ``d`` (the count difference), and bin
-``min(d, 64) - 1`` of the class's 64-bin histogram is incremented and the
-entry's count updated. Otherwise the line replaces the oldest entry. Counts
-are 8 bits wide and ``d`` is their difference modulo 256, with 0 read as 256.
-Histogram bins saturate at 65535.
+with ``s[SET_W-6:0] == 0``. For each sampled set and class the slice keeps a
+history: an 8-bit access count ``n`` and 16 slots, each holding a valid bit,
+a 12-bit partial tag and the count at which it was written. The partial tag
+of a line is its line address bits [SET_W+11:SET_W], the low 12 bits of the
+tag. An access is a completed read or write lookup (trace kind 0 to 4) of
+class c in a sampled set. It is handled in three steps:
+
+1. The count becomes ``n' = n + 1`` (modulo 256).
+2. The valid slots whose partial tag equals the line's are searched. If one
+   or more match, the one written last is taken, ``d = n' - n_slot``
+   (modulo 256) is the reuse distance, bin ``d - 1`` of the class's 64-bin
+   histogram is incremented, and the matching slot becomes invalid.
+3. When ``n'`` is a multiple of 4, slot ``n'[5:2]`` is written with the
+   line's partial tag and ``n'``, valid, whatever it held.
+
+One access in four is thus sampled, and each sample stays visible for the
+next 64 accesses of its class to that set, so every reuse distance from 1 to
+64 is measured. For example, a class that loops over 12 lines of a sampled
+set finds each sampled line again 12 accesses later, and adds to bin 11. A
+different line with the same partial tag is counted as a reuse too. Classes
+never share or displace each other's histories. Every history is cleared
+(count 0, slots invalid) after reset and at every state reset, and the
+upstream port stays closed until that is done. Histogram bins saturate at
+65535.
 
 Epochs are counted per class in the class's own sampled accesses,
 ``PDP_CFG.EPOCH`` of them. At the end of epoch k the class's histogram is
@@ -313,9 +395,9 @@ like a failed fill. A maintenance clean (without invalidate) of such a line
 leaves it valid in the cache, where its reads keep getting SLVERR from the
 uncorrectable word until a full-line write replaces it.
 The line is not installed, every read waiting for it gets SLVERR and every
-write merged into it gets SLVERR. The rule holds from the eviction on,
-because until the write-back's B the line sits in the write-back buffer and
-every access to it waits.
+write merged into it gets SLVERR. The rule holds from the eviction on. Until
+the write-back's B the line sits in the write-back buffer, and a miss that
+copies it from there is treated like a failed fill as well.
 
 For example, a dirty line A is evicted while one of its words is
 uncorrectable. The eviction completes normally, the write-back goes out, and
@@ -360,9 +442,11 @@ PSLVERR, as is a range with ``MAINT_COUNT`` 0.
 * A line that is not in the cache is left alone. A line whose fetch is in
   flight is handled once it has been installed.
 
-A clean that writes a line back takes a write-back buffer entry charged to
-class 0. While no entry is free, or class 0 holds ``WB_CAP`` entries, the
-clean waits and its line is looked up again later.
+A clean that writes a line back takes one of the ``WB_MAINT`` write-back
+buffer entries kept for maintenance, never an entry of a class. While
+maintenance holds all of them, the clean waits and its line is looked up
+again later. Class traffic therefore never waits for a clean's write-backs,
+and a clean never waits for a class's.
 
 Maintenance lookups run alongside traffic and take one slot in eight while
 requests compete for the pipeline. They change no replacement state and no
@@ -426,8 +510,8 @@ Offset        Name               Access  Reset       Fields
                                                       2: 1/64, 3: 1/128
 0x01C         PDP_CFG            RW      see text    [3:0] COVER (sixteenths,
                                                       reset 14), [31:16] EPOCH
-0x020         WB_CAP             RW      8           [4:0] write-back entries a
-                                                      class may hold, 1 to 16
+0x020         WB_CAP             RW      7           [4:0] write-back entries a
+                                                      class may hold, 1 to 7
 0x024         MAINT_CMD          RW      0           [1:0] OP, [4] RANGE,
                                                       [31] START (reads 1
                                                       while busy)
@@ -435,6 +519,9 @@ Offset        Name               Access  Reset       Fields
 0x02C         MAINT_ADDR_LO      RW      0           [31:6] first line address
 0x030         MAINT_ADDR_HI      RW      0           [15:0] address bits [47:32]
 0x034         MAINT_COUNT        RW      0           lines in the range
+0x038         WB_MAINT           RW      2           [4:0] write-back entries
+                                                      kept for maintenance,
+                                                      1 to 14
 0x040         ECC_CORR           RW      0           corrected words (write clears)
 0x044         ECC_UNCORR         RW      0           uncorrectable reads (write
                                                       clears)
@@ -462,6 +549,10 @@ Offset        Name               Access  Reset       Fields
                                                       allocate in
 0x140 + 4c    MSHR_QUOTA[c]      RW      see text    [5:0] RESERVE (reset 1),
                                                       [13:8] MAX (reset 16)
+0x180 + 4c    RD_QUOTA[c]        RW      see text    [6:0] RESERVE (reset 1),
+                                                      [14:8] MAX (reset 64)
+0x1C0 + 4c    WR_QUOTA[c]        RW      see text    [5:0] RESERVE (reset 1),
+                                                      [13:8] MAX (reset 32)
 0x200 + 16c   HIT[c]             RW      0           hits of class c
 0x204 + 16c   MISS[c]            RW      0           misses of class c
 0x208 + 16c   BYPASS[c]          RW      0           bypasses of class c
@@ -485,6 +576,23 @@ Notes on the registers:
   reserves of all classes together. A write that would make MAX zero, RESERVE
   larger than MAX, or the sum of all RESERVE fields larger than 31 is refused
   with PSLVERR and changes nothing.
+* ``RD_QUOTA`` and ``WR_QUOTA`` follow the ``MSHR_QUOTA`` rules for the 64
+  read and 32 write trackers: a write that would make MAX zero or larger
+  than the tracker count, RESERVE larger than MAX, or the sum of all RESERVE
+  fields larger than 63 (reads) or 31 (writes) is refused with PSLVERR and
+  changes nothing. A new quota applies from the cycle after the write. A
+  class that holds more trackers than a lowered MAX keeps them and takes no
+  new one until it is below.
+* The write-back buffer is split between the classes and maintenance.
+  ``WB_MAINT`` entries are kept for maintenance write-backs, and the classes
+  share the other ``16 - WB_MAINT``, each class holding at most ``WB_CAP``
+  of them. A dirty victim or a bypassed write is charged to the class that
+  caused it. A write of ``WB_CAP`` or ``WB_MAINT`` that would make either
+  zero, or ``2 * WB_CAP + WB_MAINT`` larger than 16, is refused with
+  PSLVERR, so two streaming classes and a clean together still leave every
+  other class room. The reset values (7 and 2) are the largest cap that
+  leaves maintenance two entries under that rule. A lowered limit takes no
+  entries away; the entries drain as their Bs arrive.
 * ``WAY_MASK`` may be zero: every miss of that class then bypasses. A new
   mask applies to lookups that complete more than 8 cycles after the APB
   write; lookups in between may use either mask.
@@ -545,3 +653,19 @@ Performance
 An unloaded read hit takes at most 10 cycles from the AR handshake to the R
 handshake with RREADY high (8 in this design). With all-hit reads from
 several classes and no backpressure, one read is served per cycle.
+
+Isolation. The tag pipeline serves one lookup a cycle. A class that streams
+misses uses two lookup slots for each miss (the lookup and the install), so
+at the sizing point of 30 MSHRs and 54 cycles of memory latency it asks for
+about one slot every cycle on its own. The arbiter is round-robin over
+classes and charges installs to their own class, so while two classes
+compete each is granted at least every second slot, and maintenance takes at
+most one in eight. The latency guarantee therefore holds for a protected
+class that offers at most one read hit every three cycles on average, with
+at least two and at most four cycles between its requests, presented
+through the room bits: its 99th-percentile latency from ARVALID to the R
+beat is at most 16 cycles, and its hit count equals its count when it runs
+alone, in LRU, DRRIP and PDP modes, while one other class streams misses at
+its full MSHR maximum (up to 30) or full-line write misses. A protected load
+near one read every two cycles or above leaves too few slots for the
+streamer's lookups and installs, and the protected queue then grows.

@@ -35,6 +35,8 @@ Module             Owns
                    sweeps
 ``atc_maint``      maintenance commands: one lookup per line, retries of
                    lines that wait, the done rule
+``atc_replay``     replay queue (8): parked requests, their reasons and
+                   wake-ups, per-line order, the limit part of four entries
 ``atc_learn``      DRRIP selectors, class LFSRs, PDP sampler, histograms and
                    protecting distances
 =================  ===============================================================
@@ -241,3 +243,38 @@ installed, and every lookup outcome can be predicted exactly. Write
 completions arrive from D4 (``d4_wr_*``), from installs on the S3 bus (writes
 that merged into that MSHR, with the install's status) and from the
 write-back buffer (``wbb_bdone_*``).
+
+Signals between units for the replay queue, the buffer copy and the quotas
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========================  ===============  ===================================
+Signal                     From, to         Meaning
+=========================  ===============  ===================================
+``cfg_rd_reserve``,        registers,       ``RD_QUOTA`` fields, 7 bits a class
+``cfg_rd_max``             front end
+``cfg_wr_reserve``,        registers,       ``WR_QUOTA`` fields, 6 bits a class
+``cfg_wr_max``             front end
+``cfg_wb_maint``           registers,       ``WB_MAINT``, entries kept for
+                           buffer           maintenance write-backs
+``s_axi_arroom``,          front end,       registered room bits, one a class
+``s_axi_awroom``           port
+``lrn_init_busy``          learning,        the sampler histories are being
+                           registers        cleared; the port stays closed
+``s2_tag_hit``             tag pipeline,    the S2 line hit a valid way (after
+                           buffer           forwarding); only a miss that
+                                            matches a buffer entry holds it
+``s3_park``                tag pipeline,    with ``KIND_RETURN``: the request
+                           all              waits in the replay queue; low
+                                            means it went back to its class
+``s3_replay``,             tag pipeline,    the operation in S3 was issued from
+``s3_rpq_idx``             replay queue     replay entry ``s3_rpq_idx``
+``s3_copy``,               tag pipeline,    with an MSHR allocation: the MSHR is
+``s3_copy_idx``            MSHR file,       filled by copying buffer entry
+                           buffer           ``s3_copy_idx``, never fetched
+``wbcp_req_*``             MSHR file,       valid/ready copy request: MSHR
+                           buffer           ``wbcp_req_mshr`` from entry
+                                            ``wbcp_req_wbb``
+``wbcp_valid``,            buffer,          the copied line, one cycle, merged
+``wbcp_mshr``,             MSHR file        under the MSHR's write bytes like
+``wbcp_data``                               both fill beats with OKAY
+=========================  ===============  ===================================

@@ -36,8 +36,16 @@ localparam IDX_W = 6;
 localparam WBB_ENTRIES = 16;
 localparam WBB_W = 4;
 localparam REPLAY_ENTRIES = 8;
+localparam RPQ_W = 3;
+// Parks for a class's own limits may hold this many replay entries
+localparam RPQ_LIMIT_ENTRIES = 4;
 localparam DWQ_DEPTH = 8;
 localparam DWQ_CNT_W = 4;
+
+// Tracker quota fields
+localparam RD_QUOTA_W = 7;
+localparam WR_QUOTA_W = 6;
+localparam WB_CAP_W = 5;
 
 // Upstream AXI4
 localparam S_DATA_W = 512;
@@ -88,4 +96,12 @@ localparam [KIND_W-1:0] KIND_BYPASS = 3'd4;
 localparam [KIND_W-1:0] KIND_RETURN = 3'd5;
 localparam [KIND_W-1:0] KIND_INSTALL = 3'd6;
 localparam [KIND_W-1:0] KIND_OTHER = 3'd7;
+
+// Reason a request waits in the replay queue
+localparam PARK_W = 3;
+localparam [PARK_W-1:0] PARK_MSHR = 3'd0;
+localparam [PARK_W-1:0] PARK_WBB_PARTIAL = 3'd1;
+localparam [PARK_W-1:0] PARK_BYPASS_WRITE = 3'd2;
+localparam [PARK_W-1:0] PARK_WBB_CAP = 3'd3;
+localparam [PARK_W-1:0] PARK_LINE = 3'd4;
 /* verilator lint_on UNUSEDPARAM */

@@ -64,6 +64,9 @@ module atc_slc #(
     input  wire         s_axi_bready,
     output wire [  7:0] s_axi_bid,
     output wire [  1:0] s_axi_bresp,
+    // Per-class room for a new read or write in the next cycle
+    output wire [ 15:0] s_axi_arroom,
+    output wire [ 15:0] s_axi_awroom,
 
     // Downstream read address
     output wire         m_axi_arvalid,
@@ -130,6 +133,11 @@ module atc_slc #(
   wire [     CLASSES*6-1:0] cfg_mshr_reserve;
   wire [     CLASSES*6-1:0] cfg_mshr_max;
   wire [               4:0] cfg_wb_cap;
+  wire [      WB_CAP_W-1:0] cfg_wb_maint;
+  wire [CLASSES*RD_QUOTA_W-1:0] cfg_rd_reserve;
+  wire [CLASSES*RD_QUOTA_W-1:0] cfg_rd_max;
+  wire [CLASSES*WR_QUOTA_W-1:0] cfg_wr_reserve;
+  wire [CLASSES*WR_QUOTA_W-1:0] cfg_wr_max;
   wire [               1:0] cfg_epsilon;
   wire [               3:0] cfg_pdp_cover;
   wire [              15:0] cfg_pdp_epoch;
@@ -145,6 +153,7 @@ module atc_slc #(
   wire [       CLASSES-1:0] lrn_pdp_age;
   wire [     CLASSES*7-1:0] lrn_pd;
   wire                      s3_draw;
+  wire                      lrn_init_busy;
 
   // Maintenance and sweep requests into the arbiter
   wire                      maint_req_valid;
@@ -200,6 +209,12 @@ module atc_slc #(
   wire                      s3_inst_bypass;
   wire                      s3_inst_dirty;
   wire [        LINE_W-1:0] s3_inst_data;
+  wire                      s3_park;
+  wire                      s3_replay;
+  wire [         RPQ_W-1:0] s3_rpq_idx;
+  wire                      s3_copy;
+  wire [         WBB_W-1:0] s3_copy_idx;
+  wire                      s2_tag_hit;
 
   // MSHR lookups by the tag pipeline
   wire [       LADDR_W-1:0] s2_lk_laddr;
@@ -222,6 +237,15 @@ module atc_slc #(
   wire                      wbb_free_valid;
   wire [         WBB_W-1:0] wbb_free_idx;
   wire [       CLASSES-1:0] wbb_alloc_ok;
+
+  // Copies of whole write-back buffer entries into MSHRs
+  wire                      wbcp_req_valid;
+  wire                      wbcp_req_ready;
+  wire [        MSHR_W-1:0] wbcp_req_mshr;
+  wire [         WBB_W-1:0] wbcp_req_wbb;
+  wire                      wbcp_valid;
+  wire [        MSHR_W-1:0] wbcp_mshr;
+  wire [        LINE_W-1:0] wbcp_data;
 
   // Installs offered to the arbiter, one per class
   wire [       CLASSES-1:0] inst_req;
@@ -327,6 +351,52 @@ module atc_slc #(
   wire                      hold_release;
 
   assign hold_release = mshr_freed | wbb_freed;
+
+  // Defaults of signals whose driving unit does not drive them yet. Each
+  // owner removes its group when it connects the real signal, and the sink
+  // below loses the signals that gain a reader.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_pending_units;
+  assign unused_pending_units = &{1'b0, cfg_rd_reserve, cfg_rd_max, cfg_wr_reserve, cfg_wr_max,
+                                  cfg_wb_maint, lrn_init_busy, s3_park, s3_replay, s3_rpq_idx,
+                                  s3_copy, s3_copy_idx, s2_tag_hit, wbcp_req_valid, wbcp_req_mshr,
+                                  wbcp_req_wbb, wbcp_req_ready, wbcp_valid, wbcp_mshr, wbcp_data};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Room outputs, front end
+  assign s_axi_arroom = {CLASSES{accept_en}};
+  assign s_axi_awroom = {CLASSES{accept_en}};
+
+  // Tracker quotas and maintenance partition, registers
+  assign cfg_rd_reserve = {CLASSES{7'd1}};
+  assign cfg_rd_max = {CLASSES{7'd64}};
+  assign cfg_wr_reserve = {CLASSES{6'd1}};
+  assign cfg_wr_max = {CLASSES{6'd32}};
+  assign cfg_wb_maint = 5'd2;
+
+  // Sampler history clear, learning
+  assign lrn_init_busy = 1'b0;
+
+  // Park and replay outcome, tag pipeline
+  assign s3_park = 1'b0;
+  assign s3_replay = 1'b0;
+  assign s3_rpq_idx = {RPQ_W{1'b0}};
+
+  // Buffer copy decision and S2 tag result, tag pipeline
+  assign s3_copy = 1'b0;
+  assign s3_copy_idx = {WBB_W{1'b0}};
+  assign s2_tag_hit = 1'b0;
+
+  // Copy requests, MSHR file
+  assign wbcp_req_valid = 1'b0;
+  assign wbcp_req_mshr = {MSHR_W{1'b0}};
+  assign wbcp_req_wbb = {WBB_W{1'b0}};
+
+  // Copy data, write-back buffer
+  assign wbcp_req_ready = 1'b0;
+  assign wbcp_valid = 1'b0;
+  assign wbcp_mshr = {MSHR_W{1'b0}};
+  assign wbcp_data = {LINE_W{1'b0}};
 
   // Request front end
   atc_frontend #(
