@@ -545,6 +545,8 @@ Offset        Name               Access  Reset       Fields
                                                       [31] VALID
 0x06C         POISON_CLEAR       WO      0           [0] write 1 to clear the
                                                       selected entry; reads zero
+0x080 + 4c    PDP_PD[c]          RO      16          [6:0] protecting distance
+                                                      of class c, 1 to 64
 0x100 + 4c    WAY_MASK[c]        RW      0xFFFF      [15:0] ways class c may
                                                       allocate in
 0x140 + 4c    MSHR_QUOTA[c]      RW      see text    [5:0] RESERVE (reset 1),
