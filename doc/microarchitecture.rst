@@ -260,6 +260,8 @@ Signal                     From, to         Meaning
 ``s_axi_awroom``           port
 ``lrn_init_busy``          learning,        the sampler histories are being
                            registers        cleared; the port stays closed
+``wbb_maint_ok``           buffer, tag      a maintenance clean may take an
+                           pipeline         entry of the maintenance partition
 ``s2_tag_hit``             tag pipeline,    the S2 line hit a valid way (after
                            buffer           forwarding); only a miss that
                                             matches a buffer entry holds it

@@ -237,6 +237,7 @@ module atc_slc #(
   wire                      wbb_free_valid;
   wire [         WBB_W-1:0] wbb_free_idx;
   wire [       CLASSES-1:0] wbb_alloc_ok;
+  wire                      wbb_maint_ok;
 
   // Copies of whole write-back buffer entries into MSHRs
   wire                      wbcp_req_valid;
@@ -360,7 +361,7 @@ module atc_slc #(
   assign unused_pending_units = &{1'b0, cfg_rd_reserve, cfg_rd_max, cfg_wr_reserve, cfg_wr_max,
                                   cfg_wb_maint, lrn_init_busy, s3_park, s3_replay, s3_rpq_idx,
                                   s3_copy, s3_copy_idx, s2_tag_hit, wbcp_req_valid, wbcp_req_mshr,
-                                  wbcp_req_wbb, wbcp_req_ready, wbcp_valid, wbcp_mshr, wbcp_data};
+                                  wbcp_req_wbb, wbcp_req_ready, wbb_maint_ok, wbcp_valid, wbcp_mshr, wbcp_data};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Room outputs, front end
@@ -392,7 +393,8 @@ module atc_slc #(
   assign wbcp_req_mshr = {MSHR_W{1'b0}};
   assign wbcp_req_wbb = {WBB_W{1'b0}};
 
-  // Copy data, write-back buffer
+  // Copy data and the maintenance partition, write-back buffer
+  assign wbb_maint_ok = wbb_alloc_ok[0];
   assign wbcp_req_ready = 1'b0;
   assign wbcp_valid = 1'b0;
   assign wbcp_mshr = {MSHR_W{1'b0}};
