@@ -103,8 +103,6 @@ module atc_regs #(
   localparam CAP_W = 5;
   localparam EPS_W = 2;
   localparam IRQ_W = 6;
-  localparam COUNT_KINDS = 4;
-  localparam COUNTERS = CLASSES * COUNT_KINDS;
   localparam COUNTER_W = 6;
   localparam SUM_W = 10;
 
@@ -174,131 +172,117 @@ module atc_regs #(
   localparam [QUOTA_W-1:0] RESERVE_RESET = 6'd1;
   localparam [QUOTA_W-1:0] MAX_RESET = 6'd16;
   localparam [SUM_W-1:0] RESERVE_LIMIT = 10'd31;
-  localparam KIND_HIT_COUNT = 0;
-  localparam KIND_MISS_COUNT = 1;
-  localparam KIND_BYPASS_COUNT = 2;
-  localparam KIND_EVICT_COUNT = 3;
 
   // Access phases
-  wire                            setup;
-  wire                            write_commit;
+  wire                          setup;
+  wire                          write_commit;
 
   // Setup-phase decode
-  reg     [            REG_W-1:0] read_data;
-  reg                             read_ok;
-  reg                             write_ok;
-  reg     [            REG_W-1:0] apb_rdata_reg;
-  reg                             apb_err_reg;
-  reg                             apb_err_next;
-  wire    [            CLS_W-1:0] paddr_cls;
-  wire    [        COUNTER_W-1:0] paddr_counter;
-  wire                            page_fixed;
-  wire                            page_way_mask;
-  wire                            page_quota;
-  wire                            page_counters;
-  wire                            word_aligned;
+  reg     [          REG_W-1:0] read_data;
+  reg                           read_ok;
+  reg                           write_ok;
+  reg     [          REG_W-1:0] apb_rdata_reg;
+  reg                           apb_err_reg;
+  reg                           apb_err_next;
+  wire    [          CLS_W-1:0] paddr_cls;
+  wire    [      COUNTER_W-1:0] paddr_counter;
+  wire                          page_fixed;
+  wire                          page_way_mask;
+  wire                          page_quota;
+  wire                          page_counters;
+  wire                          word_aligned;
 
   // Write checks
-  wire    [         POLICY_W-1:0] new_policy;
-  wire    [            CAP_W-1:0] new_wb_cap;
-  wire    [          QUOTA_W-1:0] new_reserve;
-  wire    [          QUOTA_W-1:0] new_max;
-  reg     [            SUM_W-1:0] reserve_sum;
-  wire    [            SUM_W-1:0] reserve_sum_new;
-  wire                            ctrl_refused;
-  wire                            wb_cap_refused;
-  wire                            quota_refused;
-  wire                            maint_refused;
-  wire                            maint_running;
-  reg                             maint_start_reg;
-  wire                            maint_start_next;
+  wire    [       POLICY_W-1:0] new_policy;
+  wire    [          CAP_W-1:0] new_wb_cap;
+  wire    [        QUOTA_W-1:0] new_reserve;
+  wire    [        QUOTA_W-1:0] new_max;
+  reg     [          SUM_W-1:0] reserve_sum;
+  wire    [          SUM_W-1:0] reserve_sum_new;
+  wire                          ctrl_refused;
+  wire                          wb_cap_refused;
+  wire                          quota_refused;
+  wire                          maint_refused;
+  wire                          maint_running;
+  reg                           maint_start_reg;
+  wire                          maint_start_next;
 
   // Registers
-  reg     [         POLICY_W-1:0] policy_reg;
-  reg     [         POLICY_W-1:0] policy_next;
-  reg                             quiesce_reg;
-  reg                             quiesce_next;
-  reg     [            IRQ_W-1:0] irq_status_reg;
-  reg     [            IRQ_W-1:0] irq_status_next;
-  reg     [            IRQ_W-1:0] irq_mask_reg;
-  reg     [            IRQ_W-1:0] irq_mask_next;
-  reg     [            EPS_W-1:0] epsilon_reg;
-  reg     [            EPS_W-1:0] epsilon_next;
-  reg     [            REG_W-1:0] pdp_cfg_reg;
-  reg     [            REG_W-1:0] pdp_cfg_next;
-  reg     [            CAP_W-1:0] wb_cap_reg;
-  reg     [            CAP_W-1:0] wb_cap_next;
-  reg     [            REG_W-1:0] maint_cmd_reg;
-  reg     [            REG_W-1:0] maint_cmd_next;
-  reg     [            REG_W-1:0] maint_setway_reg;
-  reg     [            REG_W-1:0] maint_setway_next;
-  reg     [            REG_W-1:0] maint_addr_lo_reg;
-  reg     [            REG_W-1:0] maint_addr_lo_next;
-  reg     [            REG_W-1:0] maint_addr_hi_reg;
-  reg     [            REG_W-1:0] maint_addr_hi_next;
-  reg     [            REG_W-1:0] maint_count_reg;
-  reg     [            REG_W-1:0] maint_count_next;
-  reg     [            CNT_W-1:0] ecc_corr_reg;
-  reg     [            CNT_W-1:0] ecc_corr_next;
-  reg     [            CNT_W-1:0] ecc_uncorr_reg;
-  reg     [            CNT_W-1:0] ecc_uncorr_next;
-  reg                             err_valid_reg;
-  reg                             err_valid_next;
-  reg     [          LADDR_W-1:0] err_laddr_reg;
-  reg     [          LADDR_W-1:0] err_laddr_next;
-  reg                             inject_single_reg;
-  reg                             inject_single_next;
-  reg                             inject_double_reg;
-  reg                             inject_double_next;
-  reg     [                  2:0] inject_word_reg;
-  reg     [                  2:0] inject_word_next;
-  reg     [            CNT_W-1:0] poison_lost_reg;
-  reg     [            CNT_W-1:0] poison_lost_next;
-  reg     [         POISON_W-1:0] poison_idx_reg;
-  reg     [         POISON_W-1:0] poison_idx_next;
-  reg                             poison_clear_reg;
-  reg                             poison_clear_next;
-  reg     [     CLASSES*WAYS-1:0] way_mask_reg;
-  reg     [     CLASSES*WAYS-1:0] way_mask_next;
-  reg     [  CLASSES*QUOTA_W-1:0] reserve_reg;
-  reg     [  CLASSES*QUOTA_W-1:0] reserve_next;
-  reg     [  CLASSES*QUOTA_W-1:0] max_reg;
-  reg     [  CLASSES*QUOTA_W-1:0] max_next;
-  reg     [   COUNTERS*CNT_W-1:0] count_reg;
-  reg     [   COUNTERS*CNT_W-1:0] count_next;
+  reg     [       POLICY_W-1:0] policy_reg;
+  reg     [       POLICY_W-1:0] policy_next;
+  reg                           quiesce_reg;
+  reg                           quiesce_next;
+  reg     [          IRQ_W-1:0] irq_status_reg;
+  reg     [          IRQ_W-1:0] irq_status_next;
+  reg     [          IRQ_W-1:0] irq_mask_reg;
+  reg     [          IRQ_W-1:0] irq_mask_next;
+  reg     [          EPS_W-1:0] epsilon_reg;
+  reg     [          EPS_W-1:0] epsilon_next;
+  reg     [          REG_W-1:0] pdp_cfg_reg;
+  reg     [          REG_W-1:0] pdp_cfg_next;
+  reg     [          CAP_W-1:0] wb_cap_reg;
+  reg     [          CAP_W-1:0] wb_cap_next;
+  reg     [          REG_W-1:0] maint_cmd_reg;
+  reg     [          REG_W-1:0] maint_cmd_next;
+  reg     [          REG_W-1:0] maint_setway_reg;
+  reg     [          REG_W-1:0] maint_setway_next;
+  reg     [          REG_W-1:0] maint_addr_lo_reg;
+  reg     [          REG_W-1:0] maint_addr_lo_next;
+  reg     [          REG_W-1:0] maint_addr_hi_reg;
+  reg     [          REG_W-1:0] maint_addr_hi_next;
+  reg     [          REG_W-1:0] maint_count_reg;
+  reg     [          REG_W-1:0] maint_count_next;
+  reg     [          CNT_W-1:0] ecc_corr_reg;
+  reg     [          CNT_W-1:0] ecc_corr_next;
+  reg     [          CNT_W-1:0] ecc_uncorr_reg;
+  reg     [          CNT_W-1:0] ecc_uncorr_next;
+  reg                           err_valid_reg;
+  reg                           err_valid_next;
+  reg     [        LADDR_W-1:0] err_laddr_reg;
+  reg     [        LADDR_W-1:0] err_laddr_next;
+  reg                           inject_single_reg;
+  reg                           inject_single_next;
+  reg                           inject_double_reg;
+  reg                           inject_double_next;
+  reg     [                2:0] inject_word_reg;
+  reg     [                2:0] inject_word_next;
+  reg     [          CNT_W-1:0] poison_lost_reg;
+  reg     [          CNT_W-1:0] poison_lost_next;
+  reg     [       POISON_W-1:0] poison_idx_reg;
+  reg     [       POISON_W-1:0] poison_idx_next;
+  reg                           poison_clear_reg;
+  reg                           poison_clear_next;
+  reg     [   CLASSES*WAYS-1:0] way_mask_reg;
+  reg     [   CLASSES*WAYS-1:0] way_mask_next;
+  reg     [CLASSES*QUOTA_W-1:0] reserve_reg;
+  reg     [CLASSES*QUOTA_W-1:0] reserve_next;
+  reg     [CLASSES*QUOTA_W-1:0] max_reg;
+  reg     [CLASSES*QUOTA_W-1:0] max_next;
+  wire    [          CNT_W-1:0] count_rdata;
 
-  // Lookup events from S3, registered
-  reg                             ev_lookup_reg;
-  reg                             ev_lookup_next;
-  reg                             ev_hit_reg;
-  reg                             ev_bypass_reg;
-  reg                             ev_evict_reg;
-  reg     [            CLS_W-1:0] ev_cls_reg;
-  reg                             ev_init_reg;
-  reg                             ev_init_next;
-  reg     [COUNT_KINDS*CNT_W-1:0] count_inc;
-  reg     [      COUNT_KINDS-1:0] count_en;
+  // Init rows seen in S3, registered
+  reg                           ev_init_reg;
+  reg                           ev_init_next;
 
   // Init sweep
-  reg                             sweep_on_reg;
-  reg                             ready_reg;
-  reg     [             OP_W-1:0] sweep_op_reg;
-  reg     [             OP_W-1:0] sweep_op_next;
-  reg                             lrn_clear_reg;
-  reg                             lrn_clear_next;
-  wire                            sweep_busy;
-  wire                            status_state_reset;
-  wire                            policy_change;
-  reg     [              SET_W:0] init_issue_reg;
-  reg     [              SET_W:0] init_issue_next;
-  reg     [              SET_W:0] init_done_reg;
-  reg     [              SET_W:0] init_done_next;
-  wire                            status_ready;
-  wire                            status_idle;
-  wire    [            IRQ_W-1:0] irq_events;
+  reg                           sweep_on_reg;
+  reg                           ready_reg;
+  reg     [           OP_W-1:0] sweep_op_reg;
+  reg     [           OP_W-1:0] sweep_op_next;
+  reg                           lrn_clear_reg;
+  reg                           lrn_clear_next;
+  wire                          sweep_busy;
+  wire                          status_state_reset;
+  wire                          policy_change;
+  reg     [            SET_W:0] init_issue_reg;
+  reg     [            SET_W:0] init_issue_next;
+  reg     [            SET_W:0] init_done_reg;
+  reg     [            SET_W:0] init_done_next;
+  wire                          status_ready;
+  wire                          status_idle;
+  wire    [          IRQ_W-1:0] irq_events;
 
-  integer                         c;
-  integer                         k;
+  integer                       c;
 
   // Status
   assign status_ready = ready_reg;
@@ -382,7 +366,7 @@ module atc_regs #(
       read_data[QUOTA_W-1:0] = reserve_reg[paddr_cls*QUOTA_W+:QUOTA_W];
       read_data[MAX_LSB+:QUOTA_W] = max_reg[paddr_cls*QUOTA_W+:QUOTA_W];
     end else if (page_counters) begin
-      read_data = count_reg[paddr_counter*CNT_W+:CNT_W];
+      read_data = count_rdata;
     end else begin
       read_ok = 1'b0;
     end
@@ -575,31 +559,21 @@ module atc_regs #(
   end
 
   // Lookup counters
-  always @* begin
-    ev_lookup_next = s3_valid && ((s3_op == OP_READ) || (s3_op == OP_WRITE)) &&
-        (s3_kind != KIND_RETURN);
-    ev_init_next = s3_valid && (s3_op == sweep_op_reg);
-  end
+  atc_regs_counters u_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s3_valid   (s3_valid),
+      .s3_op      (s3_op),
+      .s3_cls     (s3_cls),
+      .s3_kind    (s3_kind),
+      .s3_evict   (s3_evict),
+      .count_idx  (paddr_counter),
+      .count_clear(write_commit & page_counters),
+      .count_rdata(count_rdata)
+  );
 
   always @* begin
-    count_en[KIND_HIT_COUNT] = ev_lookup_reg & ev_hit_reg;
-    count_en[KIND_MISS_COUNT] = ev_lookup_reg & ~ev_hit_reg;
-    count_en[KIND_BYPASS_COUNT] = ev_lookup_reg & ev_bypass_reg;
-    count_en[KIND_EVICT_COUNT] = ev_lookup_reg & ev_evict_reg;
-    for (k = 0; k < COUNT_KINDS; k = k + 1) begin
-      count_inc[k*CNT_W+:CNT_W] = count_reg[{ev_cls_reg, k[1:0]}*CNT_W+:CNT_W] + 1'b1;
-    end
-    count_next = count_reg;
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      for (k = 0; k < COUNT_KINDS; k = k + 1) begin
-        if (count_en[k] && (ev_cls_reg == c[CLS_W-1:0])) begin
-          count_next[(c*COUNT_KINDS+k)*CNT_W+:CNT_W] = count_inc[k*CNT_W+:CNT_W];
-        end
-      end
-    end
-    if (write_commit && page_counters) begin
-      count_next[paddr_counter*CNT_W+:CNT_W] = {CNT_W{1'b0}};
-    end
+    ev_init_next = s3_valid && (s3_op == sweep_op_reg);
   end
 
   // Init sweep after reset, state sweep after a policy change
@@ -680,8 +654,6 @@ module atc_regs #(
       way_mask_reg <= {(CLASSES * WAYS) {1'b1}};
       reserve_reg <= {CLASSES{RESERVE_RESET}};
       max_reg <= {CLASSES{MAX_RESET}};
-      count_reg <= {(COUNTERS * CNT_W) {1'b0}};
-      ev_lookup_reg <= 1'b0;
       ev_init_reg <= 1'b0;
       sweep_on_reg <= 1'b0;
       ready_reg <= 1'b0;
@@ -714,8 +686,6 @@ module atc_regs #(
       way_mask_reg <= way_mask_next;
       reserve_reg <= reserve_next;
       max_reg <= max_next;
-      count_reg <= count_next;
-      ev_lookup_reg <= ev_lookup_next;
       ev_init_reg <= ev_init_next;
       sweep_on_reg <= 1'b1;
       init_issue_reg <= init_issue_next;
@@ -726,15 +696,11 @@ module atc_regs #(
     end
   end
 
-  // Read data and event payloads
+  // Read data
   always @(posedge clk) begin
     if (setup) begin
       apb_rdata_reg <= read_data;
     end
-    ev_hit_reg <= s3_kind == KIND_HIT;
-    ev_bypass_reg <= s3_kind == KIND_BYPASS;
-    ev_evict_reg <= s3_evict;
-    ev_cls_reg <= s3_cls;
   end
 
 endmodule
