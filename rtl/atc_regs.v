@@ -1,8 +1,10 @@
-// APB4 register file, per-class counters, error log and the init sweep.
-// We decode every access in its setup phase and register the read data and
-// the refusal, so the access phase completes with no wait state. Writes take
-// effect at the end of the access phase. After reset the sweep issues one
-// init row per set and the slice accepts requests once every row has passed S3.
+// APB4 register file, error log and the init sweep. The lookup counters and
+// the quota arrays are submodules. We decode every access in its setup phase
+// and register the read data and the refusal, so the access phase completes
+// with no wait state. Writes take effect at the end of the access phase. After
+// reset the sweep issues one init row per set, and the slice accepts requests
+// once every row has passed S3 and the learning unit has cleared its sampler
+// histories.
 
 module atc_regs #(
     parameter SET_W = 10
@@ -33,11 +35,20 @@ module atc_regs #(
     output wire [255:0] cfg_way_mask,
     output wire [ 95:0] cfg_mshr_reserve,
     output wire [ 95:0] cfg_mshr_max,
+    output wire [111:0] cfg_rd_reserve,
+    output wire [111:0] cfg_rd_max,
+    output wire [ 95:0] cfg_wr_reserve,
+    output wire [ 95:0] cfg_wr_max,
     output wire [  4:0] cfg_wb_cap,
+    output wire [  4:0] cfg_wb_maint,
     output wire [  1:0] cfg_epsilon,
     output wire [  3:0] cfg_pdp_cover,
     output wire [ 15:0] cfg_pdp_epoch,
     output wire         lrn_clear,
+
+    // Learning unit
+    input wire         lrn_init_busy,
+    input wire [111:0] lrn_pd,
 
     // Error injection
     output wire       inject_single,
@@ -100,11 +111,13 @@ module atc_regs #(
   localparam REG_W = APB_DATA_W;
   localparam CNT_W = 32;
   localparam QUOTA_W = 6;
-  localparam CAP_W = 5;
+  localparam MSHR_MAX_LIMIT = (1 << QUOTA_W) - 1;
+  localparam CAP_W = WB_CAP_W;
+  localparam WB_SUM_W = CAP_W + 2;
+  localparam PD_W = 7;
   localparam EPS_W = 2;
   localparam IRQ_W = 6;
   localparam COUNTER_W = 6;
-  localparam SUM_W = 10;
 
   // Register offsets
   localparam [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
@@ -121,6 +134,7 @@ module atc_regs #(
   localparam [APB_ADDR_W-1:0] ADDR_MAINT_ADDR_LO = 12'h02C;
   localparam [APB_ADDR_W-1:0] ADDR_MAINT_ADDR_HI = 12'h030;
   localparam [APB_ADDR_W-1:0] ADDR_MAINT_COUNT = 12'h034;
+  localparam [APB_ADDR_W-1:0] ADDR_WB_MAINT = 12'h038;
   localparam [APB_ADDR_W-1:0] ADDR_ECC_CORR = 12'h040;
   localparam [APB_ADDR_W-1:0] ADDR_ECC_UNCORR = 12'h044;
   localparam [APB_ADDR_W-1:0] ADDR_ERR_ADDR_LO = 12'h048;
@@ -132,8 +146,12 @@ module atc_regs #(
   localparam [APB_ADDR_W-1:0] ADDR_POISON_ADDR_HI = 12'h068;
   localparam [APB_ADDR_W-1:0] ADDR_POISON_CLEAR = 12'h06C;
   // Register arrays, selected by paddr[11:6]
+  localparam [4:0] PAGE_FIXED = 5'h00;
+  localparam [5:0] PAGE_PDP_PD = 6'h02;
   localparam [5:0] PAGE_WAY_MASK = 6'h04;
   localparam [5:0] PAGE_MSHR_QUOTA = 6'h05;
+  localparam [5:0] PAGE_RD_QUOTA = 6'h06;
+  localparam [5:0] PAGE_WR_QUOTA = 6'h07;
   localparam [3:0] PAGE_COUNTERS = 4'h2;
 
   // Fixed values
@@ -157,7 +175,6 @@ module atc_regs #(
   localparam RANGE_BIT = 4;
   localparam WAY_LSB = 16;
   localparam LINE_LSB = 9;
-  localparam MAX_LSB = 8;
   localparam VALID_BIT = 31;
   localparam WORD_LSB = 4;
   localparam IRQ_ECC_CORR = 1;
@@ -167,135 +184,142 @@ module atc_regs #(
   localparam IRQ_POISON_LOST = 5;
   localparam POISON_W = 3;
   localparam [EPS_W-1:0] EPSILON_RESET = 2'd1;
-  localparam [CAP_W-1:0] WB_CAP_RESET = 5'd8;
-  localparam [CAP_W-1:0] WB_CAP_LIMIT = 5'd16;
-  localparam [QUOTA_W-1:0] RESERVE_RESET = 6'd1;
-  localparam [QUOTA_W-1:0] MAX_RESET = 6'd16;
-  localparam [SUM_W-1:0] RESERVE_LIMIT = 10'd31;
+  localparam [CAP_W-1:0] WB_CAP_RESET = 5'd7;
+  localparam [CAP_W-1:0] WB_MAINT_RESET = 5'd2;
+  localparam [WB_SUM_W-1:0] WB_SPLIT_LIMIT = WBB_ENTRIES;
 
   // Access phases
-  wire                          setup;
-  wire                          write_commit;
+  wire                    setup;
+  wire                    write_commit;
 
   // Setup-phase decode
-  reg     [          REG_W-1:0] read_data;
-  reg                           read_ok;
-  reg                           write_ok;
-  reg     [          REG_W-1:0] apb_rdata_reg;
-  reg                           apb_err_reg;
-  reg                           apb_err_next;
-  wire    [          CLS_W-1:0] paddr_cls;
-  wire    [      COUNTER_W-1:0] paddr_counter;
-  wire                          page_fixed;
-  wire                          page_way_mask;
-  wire                          page_quota;
-  wire                          page_counters;
-  wire                          word_aligned;
+  reg  [       REG_W-1:0] read_data;
+  reg                     read_ok;
+  reg                     write_ok;
+  reg  [       REG_W-1:0] apb_rdata_reg;
+  reg                     apb_err_reg;
+  reg                     apb_err_next;
+  wire [       CLS_W-1:0] paddr_cls;
+  wire [   COUNTER_W-1:0] paddr_counter;
+  wire                    page_fixed;
+  wire                    page_pdp_pd;
+  wire                    page_way_mask;
+  wire                    page_quota;
+  wire                    page_rd_quota;
+  wire                    page_wr_quota;
+  wire                    page_counters;
+  wire                    word_aligned;
 
   // Write checks
-  wire    [       POLICY_W-1:0] new_policy;
-  wire    [          CAP_W-1:0] new_wb_cap;
-  wire    [        QUOTA_W-1:0] new_reserve;
-  wire    [        QUOTA_W-1:0] new_max;
-  reg     [          SUM_W-1:0] reserve_sum;
-  wire    [          SUM_W-1:0] reserve_sum_new;
-  wire                          ctrl_refused;
-  wire                          wb_cap_refused;
-  wire                          quota_refused;
-  wire                          maint_refused;
-  wire                          maint_running;
-  reg                           maint_start_reg;
-  wire                          maint_start_next;
+  wire [    POLICY_W-1:0] new_policy;
+  wire [       CAP_W-1:0] new_wb_cap;
+  wire [       CAP_W-1:0] new_wb_maint;
+  wire [    WB_SUM_W-1:0] wb_split_cap;
+  wire [    WB_SUM_W-1:0] wb_split_maint;
+  wire                    ctrl_refused;
+  wire                    wb_cap_refused;
+  wire                    wb_maint_refused;
+  wire                    quota_refused;
+  wire                    rd_quota_refused;
+  wire                    wr_quota_refused;
+  wire [       REG_W-1:0] quota_rdata;
+  wire [       REG_W-1:0] rd_quota_rdata;
+  wire [       REG_W-1:0] wr_quota_rdata;
+  wire                    maint_refused;
+  wire                    maint_running;
+  reg                     maint_start_reg;
+  wire                    maint_start_next;
 
   // Registers
-  reg     [       POLICY_W-1:0] policy_reg;
-  reg     [       POLICY_W-1:0] policy_next;
-  reg                           quiesce_reg;
-  reg                           quiesce_next;
-  reg     [          IRQ_W-1:0] irq_status_reg;
-  reg     [          IRQ_W-1:0] irq_status_next;
-  reg     [          IRQ_W-1:0] irq_mask_reg;
-  reg     [          IRQ_W-1:0] irq_mask_next;
-  reg     [          EPS_W-1:0] epsilon_reg;
-  reg     [          EPS_W-1:0] epsilon_next;
-  reg     [          REG_W-1:0] pdp_cfg_reg;
-  reg     [          REG_W-1:0] pdp_cfg_next;
-  reg     [          CAP_W-1:0] wb_cap_reg;
-  reg     [          CAP_W-1:0] wb_cap_next;
-  reg     [          REG_W-1:0] maint_cmd_reg;
-  reg     [          REG_W-1:0] maint_cmd_next;
-  reg     [          REG_W-1:0] maint_setway_reg;
-  reg     [          REG_W-1:0] maint_setway_next;
-  reg     [          REG_W-1:0] maint_addr_lo_reg;
-  reg     [          REG_W-1:0] maint_addr_lo_next;
-  reg     [          REG_W-1:0] maint_addr_hi_reg;
-  reg     [          REG_W-1:0] maint_addr_hi_next;
-  reg     [          REG_W-1:0] maint_count_reg;
-  reg     [          REG_W-1:0] maint_count_next;
-  reg     [          CNT_W-1:0] ecc_corr_reg;
-  reg     [          CNT_W-1:0] ecc_corr_next;
-  reg     [          CNT_W-1:0] ecc_uncorr_reg;
-  reg     [          CNT_W-1:0] ecc_uncorr_next;
-  reg                           err_valid_reg;
-  reg                           err_valid_next;
-  reg     [        LADDR_W-1:0] err_laddr_reg;
-  reg     [        LADDR_W-1:0] err_laddr_next;
-  reg                           inject_single_reg;
-  reg                           inject_single_next;
-  reg                           inject_double_reg;
-  reg                           inject_double_next;
-  reg     [                2:0] inject_word_reg;
-  reg     [                2:0] inject_word_next;
-  reg     [          CNT_W-1:0] poison_lost_reg;
-  reg     [          CNT_W-1:0] poison_lost_next;
-  reg     [       POISON_W-1:0] poison_idx_reg;
-  reg     [       POISON_W-1:0] poison_idx_next;
-  reg                           poison_clear_reg;
-  reg                           poison_clear_next;
-  reg     [   CLASSES*WAYS-1:0] way_mask_reg;
-  reg     [   CLASSES*WAYS-1:0] way_mask_next;
-  reg     [CLASSES*QUOTA_W-1:0] reserve_reg;
-  reg     [CLASSES*QUOTA_W-1:0] reserve_next;
-  reg     [CLASSES*QUOTA_W-1:0] max_reg;
-  reg     [CLASSES*QUOTA_W-1:0] max_next;
-  wire    [          CNT_W-1:0] count_rdata;
+  reg  [    POLICY_W-1:0] policy_reg;
+  reg  [    POLICY_W-1:0] policy_next;
+  reg                     quiesce_reg;
+  reg                     quiesce_next;
+  reg  [       IRQ_W-1:0] irq_status_reg;
+  reg  [       IRQ_W-1:0] irq_status_next;
+  reg  [       IRQ_W-1:0] irq_mask_reg;
+  reg  [       IRQ_W-1:0] irq_mask_next;
+  reg  [       EPS_W-1:0] epsilon_reg;
+  reg  [       EPS_W-1:0] epsilon_next;
+  reg  [       REG_W-1:0] pdp_cfg_reg;
+  reg  [       REG_W-1:0] pdp_cfg_next;
+  reg  [       CAP_W-1:0] wb_cap_reg;
+  reg  [       CAP_W-1:0] wb_cap_next;
+  reg  [       CAP_W-1:0] wb_maint_reg;
+  reg  [       CAP_W-1:0] wb_maint_next;
+  reg  [       REG_W-1:0] maint_cmd_reg;
+  reg  [       REG_W-1:0] maint_cmd_next;
+  reg  [       REG_W-1:0] maint_setway_reg;
+  reg  [       REG_W-1:0] maint_setway_next;
+  reg  [       REG_W-1:0] maint_addr_lo_reg;
+  reg  [       REG_W-1:0] maint_addr_lo_next;
+  reg  [       REG_W-1:0] maint_addr_hi_reg;
+  reg  [       REG_W-1:0] maint_addr_hi_next;
+  reg  [       REG_W-1:0] maint_count_reg;
+  reg  [       REG_W-1:0] maint_count_next;
+  reg  [       CNT_W-1:0] ecc_corr_reg;
+  reg  [       CNT_W-1:0] ecc_corr_next;
+  reg  [       CNT_W-1:0] ecc_uncorr_reg;
+  reg  [       CNT_W-1:0] ecc_uncorr_next;
+  reg                     err_valid_reg;
+  reg                     err_valid_next;
+  reg  [     LADDR_W-1:0] err_laddr_reg;
+  reg  [     LADDR_W-1:0] err_laddr_next;
+  reg                     inject_single_reg;
+  reg                     inject_single_next;
+  reg                     inject_double_reg;
+  reg                     inject_double_next;
+  reg  [             2:0] inject_word_reg;
+  reg  [             2:0] inject_word_next;
+  reg  [       CNT_W-1:0] poison_lost_reg;
+  reg  [       CNT_W-1:0] poison_lost_next;
+  reg  [    POISON_W-1:0] poison_idx_reg;
+  reg  [    POISON_W-1:0] poison_idx_next;
+  reg                     poison_clear_reg;
+  reg                     poison_clear_next;
+  reg  [CLASSES*WAYS-1:0] way_mask_reg;
+  reg  [CLASSES*WAYS-1:0] way_mask_next;
+  wire [       CNT_W-1:0] count_rdata;
 
   // Init rows seen in S3, registered
-  reg                           ev_init_reg;
-  reg                           ev_init_next;
+  reg                     ev_init_reg;
+  reg                     ev_init_next;
 
   // Init sweep
-  reg                           sweep_on_reg;
-  reg                           ready_reg;
-  reg     [           OP_W-1:0] sweep_op_reg;
-  reg     [           OP_W-1:0] sweep_op_next;
-  reg                           lrn_clear_reg;
-  reg                           lrn_clear_next;
-  wire                          sweep_busy;
-  wire                          status_state_reset;
-  wire                          policy_change;
-  reg     [            SET_W:0] init_issue_reg;
-  reg     [            SET_W:0] init_issue_next;
-  reg     [            SET_W:0] init_done_reg;
-  reg     [            SET_W:0] init_done_next;
-  wire                          status_ready;
-  wire                          status_idle;
-  wire    [          IRQ_W-1:0] irq_events;
-
-  integer                       c;
+  reg                     sweep_on_reg;
+  reg                     ready_reg;
+  reg  [        OP_W-1:0] sweep_op_reg;
+  reg  [        OP_W-1:0] sweep_op_next;
+  reg                     lrn_clear_reg;
+  reg                     lrn_clear_next;
+  wire                    sweep_busy;
+  wire                    state_busy;
+  wire                    status_state_reset;
+  wire                    policy_change;
+  reg  [         SET_W:0] init_issue_reg;
+  reg  [         SET_W:0] init_issue_next;
+  reg  [         SET_W:0] init_done_reg;
+  reg  [         SET_W:0] init_done_next;
+  wire                    status_ready;
+  wire                    status_idle;
+  wire [       IRQ_W-1:0] irq_events;
 
   // Status
   assign status_ready = ready_reg;
   assign sweep_busy = ~init_done_reg[SET_W];
-  assign status_state_reset = sweep_busy & (sweep_op_reg == OP_STATE);
+  assign state_busy = sweep_busy | lrn_init_busy;
+  assign status_state_reset = state_busy & (sweep_op_reg == OP_STATE);
   assign status_idle = front_idle & pipe_idle & mshr_idle & wbb_idle;
 
   // Address decode
   assign setup = s_apb_psel & ~s_apb_penable;
   assign word_aligned = s_apb_paddr[1:0] == 2'b00;
-  assign page_fixed = s_apb_paddr[11:8] == 4'h0;
+  assign page_fixed = s_apb_paddr[11:7] == PAGE_FIXED;
+  assign page_pdp_pd = s_apb_paddr[11:6] == PAGE_PDP_PD;
   assign page_way_mask = s_apb_paddr[11:6] == PAGE_WAY_MASK;
   assign page_quota = s_apb_paddr[11:6] == PAGE_MSHR_QUOTA;
+  assign page_rd_quota = s_apb_paddr[11:6] == PAGE_RD_QUOTA;
+  assign page_wr_quota = s_apb_paddr[11:6] == PAGE_WR_QUOTA;
   assign page_counters = s_apb_paddr[11:8] == PAGE_COUNTERS;
   assign paddr_cls = s_apb_paddr[5:2];
   assign paddr_counter = s_apb_paddr[7:2];
@@ -321,6 +345,7 @@ module atc_regs #(
         ADDR_EPSILON: read_data[EPS_W-1:0] = epsilon_reg;
         ADDR_PDP_CFG: read_data = pdp_cfg_reg;
         ADDR_WB_CAP: read_data[CAP_W-1:0] = wb_cap_reg;
+        ADDR_WB_MAINT: read_data[CAP_W-1:0] = wb_maint_reg;
         ADDR_MAINT_CMD: begin
           read_data = maint_cmd_reg;
           read_data[START_BIT] = maint_running;
@@ -360,11 +385,16 @@ module atc_regs #(
         ADDR_POISON_CLEAR: ;
         default: read_ok = 1'b0;
       endcase
+    end else if (page_pdp_pd) begin
+      read_data[PD_W-1:0] = lrn_pd[paddr_cls*PD_W+:PD_W];
     end else if (page_way_mask) begin
       read_data[WAYS-1:0] = way_mask_reg[paddr_cls*WAYS+:WAYS];
     end else if (page_quota) begin
-      read_data[QUOTA_W-1:0] = reserve_reg[paddr_cls*QUOTA_W+:QUOTA_W];
-      read_data[MAX_LSB+:QUOTA_W] = max_reg[paddr_cls*QUOTA_W+:QUOTA_W];
+      read_data = quota_rdata;
+    end else if (page_rd_quota) begin
+      read_data = rd_quota_rdata;
+    end else if (page_wr_quota) begin
+      read_data = wr_quota_rdata;
     end else if (page_counters) begin
       read_data = count_rdata;
     end else begin
@@ -378,27 +408,18 @@ module atc_regs #(
   // Write checks
   assign new_policy = s_apb_pwdata[POLICY_W-1:0];
   assign new_wb_cap = s_apb_pwdata[CAP_W-1:0];
-  assign new_reserve = s_apb_pwdata[QUOTA_W-1:0];
-  assign new_max = s_apb_pwdata[MAX_LSB+:QUOTA_W];
-
-  always @* begin
-    reserve_sum = {SUM_W{1'b0}};
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      reserve_sum = reserve_sum + {{(SUM_W - QUOTA_W) {1'b0}}, reserve_reg[c*QUOTA_W+:QUOTA_W]};
-    end
-  end
-
-  assign reserve_sum_new = reserve_sum -
-      {{(SUM_W - QUOTA_W) {1'b0}}, reserve_reg[paddr_cls*QUOTA_W+:QUOTA_W]} +
-      {{(SUM_W - QUOTA_W) {1'b0}}, new_reserve};
+  assign new_wb_maint = s_apb_pwdata[CAP_W-1:0];
 
   // A policy change needs quiesce and idle, and starts a state reset
   assign ctrl_refused = (new_policy > POLICY_PDP) |
-      ((new_policy != policy_reg) & ~(quiesce_reg & status_idle & ~sweep_busy));
+      ((new_policy != policy_reg) & ~(quiesce_reg & status_idle & ~state_busy));
   assign policy_change = write_commit & (s_apb_paddr == ADDR_CTRL) & (new_policy != policy_reg);
-  assign wb_cap_refused = (new_wb_cap == {CAP_W{1'b0}}) | (new_wb_cap > WB_CAP_LIMIT);
-  assign quota_refused = (new_max == {QUOTA_W{1'b0}}) | (new_reserve > new_max) |
-      (reserve_sum_new > RESERVE_LIMIT);
+
+  // Two classes at their cap and the maintenance partition must fit the buffer
+  assign wb_split_cap = {new_wb_cap, 1'b0} + {2'b00, wb_maint_reg};
+  assign wb_split_maint = {wb_cap_reg, 1'b0} + {2'b00, new_wb_maint};
+  assign wb_cap_refused = (new_wb_cap == {CAP_W{1'b0}}) | (wb_split_cap > WB_SPLIT_LIMIT);
+  assign wb_maint_refused = (new_wb_maint == {CAP_W{1'b0}}) | (wb_split_maint > WB_SPLIT_LIMIT);
 
   // A start is refused while a command runs, with OP 0, or for an empty range
   assign maint_running = maint_busy | maint_start_reg;
@@ -415,12 +436,17 @@ module atc_regs #(
         write_ok = 1'b0;
         ADDR_CTRL: write_ok = write_ok & ~ctrl_refused;
         ADDR_WB_CAP: write_ok = write_ok & ~wb_cap_refused;
+        ADDR_WB_MAINT: write_ok = write_ok & ~wb_maint_refused;
         ADDR_PDP_CFG: write_ok = write_ok & (s_apb_pwdata[31:16] >= EPOCH_MIN);
         ADDR_MAINT_CMD: write_ok = write_ok & ~maint_refused;
         default: write_ok = write_ok & read_ok;
       endcase
     end else if (page_quota) begin
       write_ok = write_ok & ~quota_refused;
+    end else if (page_rd_quota) begin
+      write_ok = write_ok & ~rd_quota_refused;
+    end else if (page_wr_quota) begin
+      write_ok = write_ok & ~wr_quota_refused;
     end else if (!(page_way_mask | page_counters)) begin
       write_ok = 1'b0;
     end
@@ -456,6 +482,7 @@ module atc_regs #(
     epsilon_next = epsilon_reg;
     pdp_cfg_next = pdp_cfg_reg;
     wb_cap_next = wb_cap_reg;
+    wb_maint_next = wb_maint_reg;
     maint_cmd_next = maint_cmd_reg;
     maint_setway_next = maint_setway_reg;
     maint_addr_lo_next = maint_addr_lo_reg;
@@ -481,6 +508,7 @@ module atc_regs #(
         ADDR_EPSILON: epsilon_next = s_apb_pwdata[EPS_W-1:0];
         ADDR_PDP_CFG: pdp_cfg_next = s_apb_pwdata & PDP_CFG_MASK;
         ADDR_WB_CAP: wb_cap_next = new_wb_cap;
+        ADDR_WB_MAINT: wb_maint_next = new_wb_maint;
         ADDR_MAINT_CMD: maint_cmd_next = s_apb_pwdata & MAINT_CMD_MASK;
         ADDR_MAINT_SETWAY: maint_setway_next = s_apb_pwdata & MAINT_SETWAY_MASK;
         ADDR_MAINT_ADDR_LO: maint_addr_lo_next = s_apb_pwdata & MAINT_ADDR_LO_MASK;
@@ -544,19 +572,68 @@ module atc_regs #(
   assign poison_idx   = poison_idx_reg;
   assign poison_clear = poison_clear_reg;
 
-  // Way masks and quotas
+  // Way masks
   always @* begin
     way_mask_next = way_mask_reg;
-    reserve_next = reserve_reg;
-    max_next = max_reg;
     if (write_commit && page_way_mask) begin
       way_mask_next[paddr_cls*WAYS+:WAYS] = s_apb_pwdata[WAYS-1:0];
     end
-    if (write_commit && page_quota) begin
-      reserve_next[paddr_cls*QUOTA_W+:QUOTA_W] = new_reserve;
-      max_next[paddr_cls*QUOTA_W+:QUOTA_W] = new_max;
-    end
   end
+
+  // MSHR and tracker quotas. MSHR_QUOTA.MAX is not limited to the MSHR count.
+  atc_regs_quota #(
+      .FIELD_W      (QUOTA_W),
+      .MAX_LIMIT    (MSHR_MAX_LIMIT),
+      .SUM_LIMIT    (MSHRS - 1),
+      .RESERVE_RESET(1),
+      .MAX_RESET    (16)
+  ) u_mshr_quota (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .quota_cls    (paddr_cls),
+      .quota_wdata  (s_apb_pwdata),
+      .quota_write  (write_commit & page_quota),
+      .quota_refused(quota_refused),
+      .quota_rdata  (quota_rdata),
+      .cfg_reserve  (cfg_mshr_reserve),
+      .cfg_max      (cfg_mshr_max)
+  );
+
+  atc_regs_quota #(
+      .FIELD_W      (RD_QUOTA_W),
+      .MAX_LIMIT    (RD_TRK),
+      .SUM_LIMIT    (RD_TRK - 1),
+      .RESERVE_RESET(1),
+      .MAX_RESET    (RD_TRK)
+  ) u_rd_quota (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .quota_cls    (paddr_cls),
+      .quota_wdata  (s_apb_pwdata),
+      .quota_write  (write_commit & page_rd_quota),
+      .quota_refused(rd_quota_refused),
+      .quota_rdata  (rd_quota_rdata),
+      .cfg_reserve  (cfg_rd_reserve),
+      .cfg_max      (cfg_rd_max)
+  );
+
+  atc_regs_quota #(
+      .FIELD_W      (WR_QUOTA_W),
+      .MAX_LIMIT    (WR_TRK),
+      .SUM_LIMIT    (WR_TRK - 1),
+      .RESERVE_RESET(1),
+      .MAX_RESET    (WR_TRK)
+  ) u_wr_quota (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .quota_cls    (paddr_cls),
+      .quota_wdata  (s_apb_pwdata),
+      .quota_write  (write_commit & page_wr_quota),
+      .quota_refused(wr_quota_refused),
+      .quota_rdata  (wr_quota_rdata),
+      .cfg_reserve  (cfg_wr_reserve),
+      .cfg_max      (cfg_wr_max)
+  );
 
   // Lookup counters
   atc_regs_counters u_counters (
@@ -612,16 +689,15 @@ module atc_regs #(
   assign maint_count = maint_count_reg;
 
   // Outputs
-  assign accept_en = status_ready & ~sweep_busy & ~quiesce_reg & rst_n;
+  assign accept_en = status_ready & ~state_busy & ~quiesce_reg & rst_n;
   assign lrn_clear = lrn_clear_reg;
   assign cfg_pdp_cover = pdp_cfg_reg[3:0];
   assign cfg_pdp_epoch = pdp_cfg_reg[31:16];
   assign irq = rst_n & (|(irq_status_reg & irq_mask_reg));
   assign cfg_policy = policy_reg;
   assign cfg_way_mask = way_mask_reg;
-  assign cfg_mshr_reserve = reserve_reg;
-  assign cfg_mshr_max = max_reg;
   assign cfg_wb_cap = wb_cap_reg;
+  assign cfg_wb_maint = wb_maint_reg;
   assign cfg_epsilon = epsilon_reg;
   assign inject_single = inject_single_reg;
   assign inject_double = inject_double_reg;
@@ -638,6 +714,7 @@ module atc_regs #(
       epsilon_reg <= EPSILON_RESET;
       pdp_cfg_reg <= PDP_CFG_RESET;
       wb_cap_reg <= WB_CAP_RESET;
+      wb_maint_reg <= WB_MAINT_RESET;
       maint_cmd_reg <= {REG_W{1'b0}};
       maint_setway_reg <= {REG_W{1'b0}};
       maint_addr_lo_reg <= {REG_W{1'b0}};
@@ -652,8 +729,6 @@ module atc_regs #(
       inject_double_reg <= 1'b0;
       inject_word_reg <= 3'd0;
       way_mask_reg <= {(CLASSES * WAYS) {1'b1}};
-      reserve_reg <= {CLASSES{RESERVE_RESET}};
-      max_reg <= {CLASSES{MAX_RESET}};
       ev_init_reg <= 1'b0;
       sweep_on_reg <= 1'b0;
       ready_reg <= 1'b0;
@@ -670,6 +745,7 @@ module atc_regs #(
       epsilon_reg <= epsilon_next;
       pdp_cfg_reg <= pdp_cfg_next;
       wb_cap_reg <= wb_cap_next;
+      wb_maint_reg <= wb_maint_next;
       maint_cmd_reg <= maint_cmd_next;
       maint_setway_reg <= maint_setway_next;
       maint_addr_lo_reg <= maint_addr_lo_next;
@@ -684,12 +760,10 @@ module atc_regs #(
       inject_double_reg <= inject_double_next;
       inject_word_reg <= inject_word_next;
       way_mask_reg <= way_mask_next;
-      reserve_reg <= reserve_next;
-      max_reg <= max_next;
       ev_init_reg <= ev_init_next;
       sweep_on_reg <= 1'b1;
       init_issue_reg <= init_issue_next;
-      ready_reg <= ready_reg | init_done_reg[SET_W];
+      ready_reg <= ready_reg | (init_done_reg[SET_W] & ~lrn_init_busy);
       sweep_op_reg <= sweep_op_next;
       lrn_clear_reg <= lrn_clear_next;
       init_done_reg <= init_done_next;

@@ -20,6 +20,7 @@ rtl/atc_wbb.v
 rtl/atc_memif.v
 rtl/atc_resp.v
 rtl/atc_regs_counters.v
+rtl/atc_regs_quota.v
 rtl/atc_regs.v
 rtl/atc_maint.v
 rtl/atc_slc.v

@@ -359,7 +359,7 @@ module atc_slc #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_pending_units;
   assign unused_pending_units = &{1'b0, cfg_rd_reserve, cfg_rd_max, cfg_wr_reserve, cfg_wr_max,
-                                  cfg_wb_maint, lrn_init_busy, s3_park, s3_replay, s3_rpq_idx,
+                                  cfg_wb_maint, s3_park, s3_replay, s3_rpq_idx,
                                   s3_copy, s3_copy_idx, s2_tag_hit, wbcp_req_valid, wbcp_req_mshr,
                                   wbcp_req_wbb, wbcp_req_ready, wbb_maint_ok, wbcp_valid, wbcp_mshr, wbcp_data};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -367,13 +367,6 @@ module atc_slc #(
   // Room outputs, front end
   assign s_axi_arroom = {CLASSES{accept_en}};
   assign s_axi_awroom = {CLASSES{accept_en}};
-
-  // Tracker quotas and maintenance partition, registers
-  assign cfg_rd_reserve = {CLASSES{7'd1}};
-  assign cfg_rd_max = {CLASSES{7'd64}};
-  assign cfg_wr_reserve = {CLASSES{6'd1}};
-  assign cfg_wr_max = {CLASSES{6'd32}};
-  assign cfg_wb_maint = 5'd2;
 
   // Sampler history clear, learning
   assign lrn_init_busy = 1'b0;
@@ -857,11 +850,18 @@ module atc_slc #(
       .cfg_way_mask    (cfg_way_mask),
       .cfg_mshr_reserve(cfg_mshr_reserve),
       .cfg_mshr_max    (cfg_mshr_max),
+      .cfg_rd_reserve  (cfg_rd_reserve),
+      .cfg_rd_max      (cfg_rd_max),
+      .cfg_wr_reserve  (cfg_wr_reserve),
+      .cfg_wr_max      (cfg_wr_max),
       .cfg_wb_cap      (cfg_wb_cap),
+      .cfg_wb_maint    (cfg_wb_maint),
       .cfg_epsilon     (cfg_epsilon),
       .cfg_pdp_cover   (cfg_pdp_cover),
       .cfg_pdp_epoch   (cfg_pdp_epoch),
       .lrn_clear       (lrn_clear),
+      .lrn_init_busy   (lrn_init_busy),
+      .lrn_pd          (lrn_pd),
       .inject_single   (inject_single),
       .inject_double   (inject_double),
       .inject_word     (inject_word),
