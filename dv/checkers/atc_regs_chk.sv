@@ -3,32 +3,39 @@
 module atc_regs_chk #(
     parameter int SET_W = 10
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        s_apb_psel,
-    input logic        s_apb_penable,
-    input logic        s_apb_pwrite,
-    input logic [11:0] s_apb_paddr,
-    input logic [31:0] s_apb_pwdata,
-    input logic [ 3:0] s_apb_pstrb,
-    input logic        s_apb_pready,
-    input logic        s_apb_pslverr,
-    input logic        irq,
-    input logic        accept_en,
-    input logic [ 2:0] cfg_policy,
-    input logic [95:0] cfg_mshr_reserve,
-    input logic [95:0] cfg_mshr_max,
-    input logic [ 4:0] cfg_wb_cap,
-    input logic        maint_req_valid,
-    input logic        maint_req_ready,
-    input logic [ 2:0] maint_req_op,
-    input logic [38:0] maint_req_laddr,
-    input logic        s3_valid,
-    input logic [ 2:0] s3_op,
-    input logic [ 2:0] poison_idx,
-    input logic        poison_clear,
-    input logic [ 1:0] poison_lost,
-    input logic [ 5:0] irq_status_reg
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_apb_psel,
+    input logic         s_apb_penable,
+    input logic         s_apb_pwrite,
+    input logic [ 11:0] s_apb_paddr,
+    input logic [ 31:0] s_apb_pwdata,
+    input logic [  3:0] s_apb_pstrb,
+    input logic         s_apb_pready,
+    input logic         s_apb_pslverr,
+    input logic         irq,
+    input logic         accept_en,
+    input logic [  2:0] cfg_policy,
+    input logic [ 95:0] cfg_mshr_reserve,
+    input logic [ 95:0] cfg_mshr_max,
+    input logic [111:0] cfg_rd_reserve,
+    input logic [111:0] cfg_rd_max,
+    input logic [ 95:0] cfg_wr_reserve,
+    input logic [ 95:0] cfg_wr_max,
+    input logic [  4:0] cfg_wb_cap,
+    input logic [  4:0] cfg_wb_maint,
+    input logic         lrn_init_busy,
+    input logic         ready_reg,
+    input logic         maint_req_valid,
+    input logic         maint_req_ready,
+    input logic [  2:0] maint_req_op,
+    input logic [ 38:0] maint_req_laddr,
+    input logic         s3_valid,
+    input logic [  2:0] s3_op,
+    input logic [  2:0] poison_idx,
+    input logic         poison_clear,
+    input logic [  1:0] poison_lost,
+    input logic [  5:0] irq_status_reg
 );
 
   localparam int SETS = 1 << SET_W;
@@ -60,22 +67,24 @@ module atc_regs_chk #(
     end
   end
 
-  // Quota sum as software may program it
-  function automatic int reserve_total(logic [95:0] reserve);
+  // Quotas as software may program them: fields of width field_w, a
+  // maximum of max_limit at most and reserves adding up to sum_limit at most
+  function automatic bit quotas_sane(logic [111:0] reserve, logic [111:0] maximum, int field_w,
+                                     int max_limit, int sum_limit);
     int total = 0;
     for (int c = 0; c < CLASSES; c++) begin
-      total += int'(reserve[c*6+:6]);
-    end
-    return total;
-  endfunction
-
-  function automatic bit quotas_sane(logic [95:0] reserve, logic [95:0] maximum);
-    for (int c = 0; c < CLASSES; c++) begin
-      if (maximum[c*6+:6] == 6'd0 || reserve[c*6+:6] > maximum[c*6+:6]) begin
+      int class_reserve = 0;
+      int class_max = 0;
+      for (int b = 0; b < field_w; b++) begin
+        class_reserve += int'(reserve[c*field_w+b]) << b;
+        class_max += int'(maximum[c*field_w+b]) << b;
+      end
+      if (class_max == 0 || class_max > max_limit || class_reserve > class_max) begin
         return 1'b0;
       end
+      total += class_reserve;
     end
-    return reserve_total(reserve) <= 31;
+    return total <= sum_limit;
   endfunction
 
   // APB4 protocol
@@ -144,11 +153,29 @@ module atc_regs_chk #(
   a_init_quiet_after :
   assert property (@(posedge clk) disable iff (!rst_n) accept_en |-> !maint_req_valid);
 
+  // The port stays closed while the sampler histories are cleared
+  a_closed_while_history_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) lrn_init_busy |-> !accept_en);
+  a_ready_after_history_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ready_reg) |-> $past(!lrn_init_busy));
+
   // Configuration stays inside its legal range
   a_quota_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) quotas_sane(cfg_mshr_reserve, cfg_mshr_max));
-  a_wb_cap_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_wb_cap >= 5'd1 && cfg_wb_cap <= 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) quotas_sane(
+      {16'd0, cfg_mshr_reserve}, {16'd0, cfg_mshr_max}, 6, 63, 31
+  ));
+  a_rd_quota_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) quotas_sane(
+      cfg_rd_reserve, cfg_rd_max, 7, 64, 63
+  ));
+  a_wr_quota_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) quotas_sane(
+      {16'd0, cfg_wr_reserve}, {16'd0, cfg_wr_max}, 6, 32, 31
+  ));
+  a_wb_split_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_wb_cap != 5'd0 && cfg_wb_maint != 5'd0 &&
+      2 * int'(cfg_wb_cap) + int'(cfg_wb_maint) <= 16);
   a_policy_legal :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_policy <= POLICY_PDP);
 
