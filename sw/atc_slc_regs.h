@@ -84,10 +84,18 @@
 #define ATC_SLC_PDP_CFG_EPOCH_MASK        0xFFFF0000u
 #define ATC_SLC_PDP_CFG_EPOCH_MIN         1024u
 
+/* Write-back buffer split: 2 * WB_CAP + WB_MAINT <= 16, neither zero */
+#define ATC_SLC_WB_ENTRIES                16u
+
 #define ATC_SLC_WB_CAP_OFFSET             0x020u
-#define ATC_SLC_WB_CAP_RESET              0x00000008u
+#define ATC_SLC_WB_CAP_RESET              0x00000007u
 #define ATC_SLC_WB_CAP_VALUE_SHIFT        0u
 #define ATC_SLC_WB_CAP_VALUE_MASK         0x0000001Fu
+
+#define ATC_SLC_WB_MAINT_OFFSET           0x038u
+#define ATC_SLC_WB_MAINT_RESET            0x00000002u
+#define ATC_SLC_WB_MAINT_VALUE_SHIFT      0u
+#define ATC_SLC_WB_MAINT_VALUE_MASK       0x0000001Fu
 
 /* Maintenance */
 #define ATC_SLC_MAINT_CMD_OFFSET          0x024u
@@ -173,6 +181,11 @@
 #define ATC_SLC_POISON_CLEAR_ENTRY_MASK   0x00000001u
 
 /* Per-class registers, c from 0 to 15 */
+#define ATC_SLC_PDP_PD_OFFSET(c)          (0x080u + 4u * (uint32_t)(c))
+#define ATC_SLC_PDP_PD_RESET              0x00000010u
+#define ATC_SLC_PDP_PD_VALUE_SHIFT        0u
+#define ATC_SLC_PDP_PD_VALUE_MASK         0x0000007Fu
+
 #define ATC_SLC_WAY_MASK_OFFSET(c)        (0x100u + 4u * (uint32_t)(c))
 #define ATC_SLC_WAY_MASK_RESET            0x0000FFFFu
 #define ATC_SLC_WAY_MASK_WAYS_SHIFT       0u
@@ -184,6 +197,26 @@
 #define ATC_SLC_MSHR_QUOTA_RESERVE_MASK   0x0000003Fu
 #define ATC_SLC_MSHR_QUOTA_MAX_SHIFT      8u
 #define ATC_SLC_MSHR_QUOTA_MAX_MASK       0x00003F00u
+#define ATC_SLC_MSHR_QUOTA_RESERVE_SUM_MAX 31u
+
+/* Read and write tracker quotas: MAX from 1 to the tracker count */
+#define ATC_SLC_RD_QUOTA_OFFSET(c)        (0x180u + 4u * (uint32_t)(c))
+#define ATC_SLC_RD_QUOTA_RESET            0x00004001u
+#define ATC_SLC_RD_QUOTA_RESERVE_SHIFT    0u
+#define ATC_SLC_RD_QUOTA_RESERVE_MASK     0x0000007Fu
+#define ATC_SLC_RD_QUOTA_MAX_SHIFT        8u
+#define ATC_SLC_RD_QUOTA_MAX_MASK         0x00007F00u
+#define ATC_SLC_RD_QUOTA_TRACKERS         64u
+#define ATC_SLC_RD_QUOTA_RESERVE_SUM_MAX  63u
+
+#define ATC_SLC_WR_QUOTA_OFFSET(c)        (0x1C0u + 4u * (uint32_t)(c))
+#define ATC_SLC_WR_QUOTA_RESET            0x00002001u
+#define ATC_SLC_WR_QUOTA_RESERVE_SHIFT    0u
+#define ATC_SLC_WR_QUOTA_RESERVE_MASK     0x0000003Fu
+#define ATC_SLC_WR_QUOTA_MAX_SHIFT        8u
+#define ATC_SLC_WR_QUOTA_MAX_MASK         0x00003F00u
+#define ATC_SLC_WR_QUOTA_TRACKERS         32u
+#define ATC_SLC_WR_QUOTA_RESERVE_SUM_MAX  31u
 
 /* Lookup counters, 32 bits, cleared by any write */
 #define ATC_SLC_HIT_OFFSET(c)             (0x200u + 16u * (uint32_t)(c))
