@@ -31,8 +31,9 @@ Module             Owns
 ``atc_memif``      downstream AR/R/AW/W/B
 ``atc_resp``       per-entry response state, read reorder buffer, copy engine,
                    R and B schedulers
-``atc_regs``       APB4 register file, counters, error log, init and state
-                   sweeps
+``atc_regs``       APB4 register file, error log, init and state sweeps, the
+                   lookup counters (``atc_regs_counters``) and the three quota
+                   arrays (``atc_regs_quota``)
 ``atc_maint``      maintenance commands: one lookup per line, retries of
                    lines that wait, the done rule
 ``atc_replay``     replay queue (8): parked requests, their reasons and
@@ -191,6 +192,53 @@ that a write merged. The write-back buffer asks for downstream writes on
 ``wb_req_*``; the memory manager reads its beats on ``wb_rd_*`` (data one
 cycle after the request) and reports each B on ``wb_done_*``. A bypassed
 write's B is passed on as ``wbb_bdone_*``.
+
+Register file
+~~~~~~~~~~~~~
+
+``atc_regs`` decodes an APB access in its setup phase. The read data and the
+PSLVERR answer are registered there, and a write is committed at the end of
+the access phase, so every access completes without wait states. The refusal
+rules of the interface specification are all checked in the setup phase.
+
+The 64 lookup counters are kept in ``atc_regs_counters``. A read or write
+lookup that completes on the S3 bus (any kind but ``KIND_RETURN``) is
+registered first, and the counters of its class are incremented in the next
+cycle. An APB write to a counter in that same cycle clears it and takes
+precedence over the increment.
+
+``MSHR_QUOTA``, ``RD_QUOTA`` and ``WR_QUOTA`` are three instances of
+``atc_regs_quota`` that differ only in their parameters:
+
+=================  ========  ==============  ================================
+Instance           Field     Outputs         MAX limit
+=================  ========  ==============  ================================
+``u_mshr_quota``   6 bits    ``cfg_mshr_*``  none beyond the field (63)
+``u_rd_quota``     7 bits    ``cfg_rd_*``    64 read trackers
+``u_wr_quota``     6 bits    ``cfg_wr_*``    32 write trackers
+=================  ========  ==============  ================================
+
+Each instance keeps the sum of its sixteen reserves in a register. An
+accepted write moves the sum by the new reserve minus the old one, so the
+check of a write needs one subtraction and one addition instead of a
+sixteen-input adder on the APB path. For example, with every reserve at its
+reset value of 1 the sum is 16, and a write of 0x00004028 (MAX 64, RESERVE
+40) to ``RD_QUOTA[3]`` is checked as 16 - 1 + 40 = 55, which is within 63.
+
+``WB_CAP`` and ``WB_MAINT`` are checked against each other: a write of one is
+compared with the current value of the other, so software that raises one
+and lowers the other must lower first. ``cfg_wb_cap`` and ``cfg_wb_maint``
+go to the write-back buffer.
+
+``accept_en`` opens the upstream port. It needs ``STATUS.READY``, no sweep
+and no sampler history clear (``lrn_init_busy``) in progress, and
+``CTRL.QUIESCE`` clear. ``STATUS.READY`` is set once the init sweep after
+reset has passed S3 and ``lrn_init_busy`` is low, which in the 128 KiB build
+is decided by the 512 history rows, not by the 128 sets. After a policy
+change the state sweep and the history clear run again, and
+``STATUS.STATE_RESET`` stays set until both have ended. A write of a new
+policy while either runs is refused, even when ``CTRL.QUIESCE`` is set and
+the slice is idle.
 
 Maintenance
 ~~~~~~~~~~~
