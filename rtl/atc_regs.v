@@ -186,6 +186,8 @@ module atc_regs #(
   localparam [EPS_W-1:0] EPSILON_RESET = 2'd1;
   localparam [CAP_W-1:0] WB_CAP_RESET = 5'd7;
   localparam [CAP_W-1:0] WB_MAINT_RESET = 5'd2;
+  localparam QUOTA_RESERVE_RESET = 1;
+  localparam MSHR_MAX_RESET = 16;
   localparam [WB_SUM_W-1:0] WB_SPLIT_LIMIT = WBB_ENTRIES;
 
   // Access phases
@@ -585,8 +587,8 @@ module atc_regs #(
       .FIELD_W      (QUOTA_W),
       .MAX_LIMIT    (MSHR_MAX_LIMIT),
       .SUM_LIMIT    (MSHRS - 1),
-      .RESERVE_RESET(1),
-      .MAX_RESET    (16)
+      .RESERVE_RESET(QUOTA_RESERVE_RESET),
+      .MAX_RESET    (MSHR_MAX_RESET)
   ) u_mshr_quota (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -603,7 +605,7 @@ module atc_regs #(
       .FIELD_W      (RD_QUOTA_W),
       .MAX_LIMIT    (RD_TRK),
       .SUM_LIMIT    (RD_TRK - 1),
-      .RESERVE_RESET(1),
+      .RESERVE_RESET(QUOTA_RESERVE_RESET),
       .MAX_RESET    (RD_TRK)
   ) u_rd_quota (
       .clk          (clk),
@@ -621,7 +623,7 @@ module atc_regs #(
       .FIELD_W      (WR_QUOTA_W),
       .MAX_LIMIT    (WR_TRK),
       .SUM_LIMIT    (WR_TRK - 1),
-      .RESERVE_RESET(1),
+      .RESERVE_RESET(QUOTA_RESERVE_RESET),
       .MAX_RESET    (WR_TRK)
   ) u_wr_quota (
       .clk          (clk),
