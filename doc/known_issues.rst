@@ -87,9 +87,9 @@ Weaknesses
 * The learning unit's histogram walk was exercised with walks of up to about
   48 bins; a full 64-bin walk does not happen with four sampler entries per
   row.
-* A write of a new ``CTRL.POLICY`` is refused while a state reset runs (the
-  state sweep or the sampler history clear), even with ``CTRL.QUIESCE`` set
-  and the slice idle. The interface specification does not say so yet.
+* A write of a new ``CTRL.POLICY`` is refused while the init or state sweep
+  or the sampler history clear runs, even with ``CTRL.QUIESCE`` set and the
+  slice idle. The interface specification does not say so yet.
 * The register unit bench (``dv/unit/regs``) is run by hand, like the other
   unit benches, and not by ``make test``. Until the learning unit drives
   ``lrn_init_busy``, it is the only test in which that signal goes high.
