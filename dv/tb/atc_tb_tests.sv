@@ -5,6 +5,7 @@ package atc_tb_tests_pkg;
   import atc_tb_pkg::*;
 
   typedef class atc_policy_tests;
+  typedef class atc_check_tests;
 
   class atc_tests;
     atc_env env;
@@ -369,6 +370,10 @@ package atc_tb_tests_pkg;
         "policy_exact", "repl_loop", "repl_scan", "isolation": begin
           atc_policy_tests policy_tests = new(env);
           policy_tests.run_policy(base);
+        end
+        "ecc_clean", "ecc_count": begin
+          atc_check_tests check_tests = new(env);
+          check_tests.run_check(base);
         end
         default: begin
           env.error($sformatf("unknown test %s", name));
@@ -1062,5 +1067,6 @@ package atc_tb_tests_pkg;
   endclass
 
   `include "atc_tb_policy_tests.sv"
+  `include "atc_tb_check_tests.sv"
 
 endpackage
