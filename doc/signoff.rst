@@ -5,7 +5,8 @@ Two make targets back the sign-off of the RTL on top of the self-checking
 tests. ``make coverage`` measures which lines and branches of ``rtl/*.v`` the
 top-level tests reach and whether the cover points of the Verification plan
 are hit. ``make formal`` proves the ordering rules of the front end trackers
-and of the write-back buffer with SymbiYosys. Both targets live in their own
+and of the write-back buffer, and the round-robin bounds of the schedulers,
+with SymbiYosys. Both targets live in their own
 make includes, ``dv/coverage/coverage.mk`` and ``dv/formal/formal.mk``.
 
 Coverage
@@ -154,6 +155,45 @@ Property               Meaning
 ``fo_pass_ordered``    Assumed: only an ordered write passes S3
 =====================  ======================================================
 
+Schedulers
+~~~~~~~~~~
+
+The R and B schedulers of ``atc_resp`` and the class turns of ``atc_fe_arb``
+are round-robin, so a requester that keeps requesting is served before any
+other requester is served twice. With 64 read trackers a ready head entry
+therefore waits at most 63 R grants, a write entry at most 31 B grants, and
+a class at most 15 traffic grants (maintenance slots and cycles without a
+grant come on top of that). Each scheduler is proved at its real size with
+k-induction (depth 2, unbounded) in ``resp.sby`` and ``arb.sby``.
+
+The same property module (``atc_rr_fair_prop``) serves all three. It
+watches one requester, chosen freely at the start and then held, and keeps
+a ghost mask of the others granted since the watched one began to wait. The
+wait ends when it is granted or stops requesting. For the class arbiter a
+wait also ends during the init sweep, which takes every slot by design. The
+induction lemma (``atc_rr_fair_lemma``, formal only) ties the ghost mask to
+the unit's pointer register: the pointer is a mask of the indices above the
+last grant, and every index granted during the wait lies after the watched
+one and no later than the last grant, going round.
+
+Every input of the unit is free in these proofs, apart from reset in the
+first cycle. The request vectors are taken from the unit
+(``rd_ready_reg & rd_head``, ``wr_ready_reg & wr_head`` and ``cls_req``),
+so the proofs hold for any traffic and say nothing about when an entry
+becomes ready. In simulation ``dv/checkers/atc_progress_chk.sv`` binds one
+copy of the property module for every entry and every class.
+
+=====================  ======================================================
+Property               Meaning
+=====================  ======================================================
+``rr_once``            No other requester is granted twice while the watched
+                       one waits
+``rr_bound``           The watched one waits at most N - 1 grants (63, 31 or
+                       15)
+``rr_lemma_*``         Formal only: pointer shape, span of the ghost mask and
+                       its count
+=====================  ======================================================
+
 Write-back buffer
 ~~~~~~~~~~~~~~~~~
 
@@ -206,6 +246,26 @@ wbb.sby        bmc    bounded, depth 5 from reset          PASS     54 s
 wbb.sby        cover  same-line pair held back, depth 7    PASS     234 s
 =============  =====  ===================================  =======  ======
 
+The scheduler proofs were run by hand with ``sby`` on a shared machine
+under load, at the commit that added them.
+
+=============  =========  ===============================  =======  ======
+File           Task       Kind                             Result   Time
+=============  =========  ===============================  =======  ======
+resp.sby       rd_prove   k-induction, depth 2, unbounded  PASS     113 s
+resp.sby       rd_cover   wait of 3 grants, depth 8        PASS     3 s
+resp.sby       wr_prove   k-induction, depth 2, unbounded  PASS     7 s
+resp.sby       wr_cover   wait of 3 grants, depth 8        PASS     1 s
+arb.sby        prove      k-induction, depth 2, unbounded  PASS     3 s
+arb.sby        cover      wait of 3 grants, depth 8        PASS     14 s
+=============  =========  ===============================  =======  ======
+
+We also ran the proofs on mutated copies. With mutant m30 the pointer keeps
+the granted entry, and ``rd_prove`` found a counterexample from reset at
+depth 6 (on the pointer shape). With mutant m08 the class arbiter turns into
+fixed priority, and the induction of ``arb.sby prove`` failed, which fails
+the task.
+
 The write-back buffer check is still too shallow to say much about line
 order. Its cover statement (an entry offered while a loaded entry of another
 line waits behind an older one of its own) is reached only at step 5, so the
@@ -217,6 +277,12 @@ The same properties run on every cycle of every test in simulation.
 
 Not proved
 ~~~~~~~~~~
+
+That every accepted request is answered exactly once and in per-ID order is
+checked in simulation only (``atc_resp_chk`` and the scoreboard). A proof on
+``atc_resp`` would need its neighbours' protocol (one result per allocation,
+heads that change only when their entry is sent) written as assumptions,
+which we have not done.
 
 The MSHR file (``atc_mshr``) has no size parameter, and at 32 entries with
 their 512-bit line buffers a proof does not fit in minutes. A parameter for
