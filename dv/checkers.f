@@ -11,5 +11,6 @@ dv/checkers/atc_tagpipe_chk.sv
 dv/checkers/atc_wbb_chk.sv
 +incdir+dv/formal
 dv/formal/atc_fe_order_prop.sv
+dv/formal/atc_hold_prop.sv
 dv/formal/atc_rr_fair_prop.sv
 dv/formal/atc_wbb_prop.sv

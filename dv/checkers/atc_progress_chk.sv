@@ -1,5 +1,5 @@
-// Round-robin fairness of the response schedulers and the class arbiter,
-// every requester watched
+// Progress checks bound in simulation: round-robin fairness of the response
+// schedulers and the class arbiter for every requester, and the sweep handshake
 
 module atc_resp_progress_chk (
     input logic        clk,
@@ -75,3 +75,29 @@ endmodule
 
 bind atc_resp atc_resp_progress_chk u_progress_chk (.*);
 bind atc_fe_arb atc_arb_progress_chk u_progress_chk (.*);
+
+module atc_regs_progress_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        maint_req_valid,
+    input logic        maint_req_ready,
+    input logic [ 2:0] maint_req_op,
+    input logic [38:0] maint_req_laddr,
+    input logic        policy_change
+);
+
+  // Sweep rows are offered until taken; a policy change starts the sweep again
+  atc_hold_prop #(
+      .W(42)
+  ) u_sweep_hold (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (maint_req_valid),
+      .ready  (maint_req_ready),
+      .payload({maint_req_op, maint_req_laddr}),
+      .restart(policy_change)
+  );
+
+endmodule
+
+bind atc_regs atc_regs_progress_chk u_progress_chk (.*);

@@ -13,7 +13,7 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -I. -I../../rtl atc_fv_defs.svh atc_fe_classq.v atc_fe_arb.v atc_rr_fair_prop.sv atc_rr_fair_lemma.sv atc_fe_arb_fv.sv --top atc_fe_arb_fv
+read_slang -DFORMAL -I. atc_fv_defs.svh atc_fe_classq.v atc_fe_arb.v atc_rr_fair_prop.sv atc_rr_fair_lemma.sv atc_fe_arb_fv.sv --top atc_fe_arb_fv
 prep -top atc_fe_arb_fv
 setundef -undriven -anyseq
 

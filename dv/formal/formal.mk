@@ -5,7 +5,8 @@ SBY ?= sby
 BUILD ?= build
 FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_JOBS := fe_order:prove fe_order:cover wbb:bmc wbb:cover
-FORMAL_JOBS += resp:rd_prove resp:rd_cover resp:wr_prove resp:wr_cover arb:prove arb:cover
+FORMAL_JOBS += resp:rd_prove resp:rd_cover resp:wr_prove resp:wr_cover arb:prove arb:cover \
+	regs:prove regs:cover
 
 .PHONY: formal
 

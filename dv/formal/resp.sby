@@ -15,8 +15,8 @@ timeout 240
 smtbmc yices
 
 [script]
-rd: read_slang -DFORMAL -I. -I../../rtl atc_fv_defs.svh atc_resp.v atc_ram_1r1w_free.sv atc_rr_fair_prop.sv atc_rr_fair_lemma.sv atc_resp_fv.sv --top atc_resp_fv
-wr: read_slang -DFORMAL -DRESP_WR -I. -I../../rtl atc_fv_defs.svh atc_resp.v atc_ram_1r1w_free.sv atc_rr_fair_prop.sv atc_rr_fair_lemma.sv atc_resp_fv.sv --top atc_resp_fv
+rd: read_slang -DFORMAL -I. atc_fv_defs.svh atc_resp.v atc_ram_1r1w_free.sv atc_rr_fair_prop.sv atc_rr_fair_lemma.sv atc_resp_fv.sv --top atc_resp_fv
+wr: read_slang -DFORMAL -DRESP_WR -I. atc_fv_defs.svh atc_resp.v atc_ram_1r1w_free.sv atc_rr_fair_prop.sv atc_rr_fair_lemma.sv atc_resp_fv.sv --top atc_resp_fv
 prep -top atc_resp_fv
 setundef -undriven -anyseq
 
