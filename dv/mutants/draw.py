@@ -279,6 +279,8 @@ def main():
     parser.add_argument("--add", action="store_true",
                         help="append rows to an existing table (needs a new seed)")
     parser.add_argument("--list", action="store_true", help="print the candidate pools only")
+    parser.add_argument("--files", nargs="+", default=[],
+                        help="draw only from these unit files (names without folder)")
     opts = parser.parse_args()
 
     table = read_table()
@@ -290,10 +292,15 @@ def main():
     pools = {"control": {}, "datapath": {}}
     for path in unit_files():
         name = os.path.basename(path)
+        if opts.files and name not in opts.files:
+            continue
         if name not in UNIT_TEST:
             sys.exit("no test named for %s" % name)
         for file, number, kind, text in candidates(path):
             pools[kind]["%s:%d" % (file, number)] = text
+    missing = set(opts.files) - {os.path.basename(path) for path in unit_files()}
+    if missing:
+        sys.exit("not unit files of %s: %s" % (FILE_LIST, ", ".join(sorted(missing))))
     if opts.list:
         for kind, pool in pools.items():
             print("%s: %d lines" % (kind, len(pool)))

@@ -152,19 +152,56 @@ def kill_reason(text):
     return "test failed"
 
 
+def formal_task(name):
+    """File and task of a test named formal.FILE.TASK, else None."""
+    parts = name.split(".")
+    return (parts[1], parts[2]) if len(parts) == 3 and parts[0] == "formal" else None
+
+
+def run_formal(copy, name, folder, timeout):
+    """Run one proof task in a copy. Return passed, timed out, seconds, note."""
+    file, task = formal_task(name)
+    start = time.time()
+    log = os.path.join(folder, name + ".log")
+    with open(log, "w") as handle:
+        try:
+            code = subprocess.call(["sby", "-f", "-d", os.path.join(folder, name),
+                                    file + ".sby", task], cwd=os.path.join(copy, "dv", "formal"),
+                                   stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            code = None
+    seconds = time.time() - start
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    if code is None or "DONE (TIMEOUT" in text:
+        return False, True, seconds, "no answer"
+    status = "proof failed"
+    for line in text.split("\n"):
+        if "Assert failed in" in line:
+            status = "proof failed at " + line.rsplit(" ", 1)[-1]
+            break
+    if "DONE (ERROR" in text:
+        status = "proof did not run"
+    return code == 0, False, seconds, status
+
+
 def run_baseline(opts, source, tests, work):
     """Build the unmutated copy and run every test that a mutant names."""
     say("baseline: building")
     os.makedirs(work, exist_ok=True)
     results = {}
     binaries = {}
-    for setw in sorted({set_width(args) for args in tests.values()}):
+    simulated = {name: args for name, args in tests.items() if not formal_task(name)}
+    for setw in sorted({set_width(args) for args in simulated.values()}):
         # Nothing else runs yet, so the baseline build takes every job
         binaries[setw] = build(source, os.path.join(work, "obj"), setw,
                                max(opts.jobs, opts.build_jobs),
                                os.path.join(work, "build_%s.log" % setw))
 
     def one(name):
+        if formal_task(name):
+            passed, _, seconds, _ = run_formal(source, name, work, opts.timeout_max)
+            return name, passed, seconds
         args = tests[name]
         binary = binaries[set_width(args)]
         if binary is None:
@@ -190,6 +227,20 @@ def run_mutant(opts, row, source, baseline_seconds, tests):
     if line is None:
         return "gone", "line no longer in %s" % row["file"]
 
+    where = "" if line == int(row["line"]) else " (line moved to %d)" % line
+    if formal_task(row["test"]):
+        timeout = min(opts.timeout_max, max(300.0, 3 * baseline_seconds))
+        passed, timed_out, seconds, status = run_formal(copy, row["test"], folder, timeout)
+        if not opts.keep:
+            shutil.rmtree(copy, ignore_errors=True)
+        if timed_out:
+            return "timeout", "no answer after %.0f s%s" % (timeout, where)
+        if status == "proof did not run":
+            return "not built", "the proof did not run, see %s.log" % row["test"]
+        if passed:
+            return "survived", "proof passed in %.0f s%s" % (seconds, where)
+        return "killed", status + where
+
     args = tests[row["test"]]
     objects = os.path.join(folder, "obj")
     # Start from the baseline objects with their times kept, so make compiles
@@ -206,7 +257,6 @@ def run_mutant(opts, row, source, baseline_seconds, tests):
     if not opts.keep:
         shutil.rmtree(objects, ignore_errors=True)
         shutil.rmtree(copy, ignore_errors=True)
-    where = "" if line == int(row["line"]) else " (line moved to %d)" % line
     if timed_out:
         return "timeout", "no result after %.0f s%s" % (timeout, where)
     if passed:
@@ -229,6 +279,7 @@ def main():
     parser.add_argument("--test", action="append", default=[],
                         help="NAME or ID=NAME: run against another test, without recording")
     opts = parser.parse_args()
+    started = time.time()
     opts.build = os.path.abspath(opts.build)
     if opts.test and opts.record:
         parser.error("--test results are not recorded")
@@ -241,7 +292,8 @@ def main():
                   for row in chosen]
     tests = {name: args for name, args in read_list(TEST_LIST)}
     known = read_known(KNOWN)
-    missing = sorted({row["test"] for row in chosen if row["test"] not in tests})
+    missing = sorted({row["test"] for row in chosen
+                      if row["test"] not in tests and not formal_task(row["test"])})
     if missing:
         say("tests missing from the list: " + ", ".join(missing))
         return 1
@@ -258,9 +310,10 @@ def main():
     else:
         label = subprocess.run(["git", "-C", ROOT, "rev-parse", "--short", opts.source],
                                check=True, capture_output=True, text=True).stdout.strip()
-    named = {row["test"]: tests[row["test"]] for row in chosen}
+    named = {row["test"]: tests.get(row["test"], []) for row in chosen}
     baseline = run_baseline(opts, source, named, os.path.join(opts.build, "baseline"))
 
+    # A unit joins when its own test passes; until then its rows are skipped
     failed = False
     runnable = []
     results = {}
@@ -268,11 +321,10 @@ def main():
         passed, _ = baseline[row["test"]]
         if passed:
             runnable.append(row)
-        elif row["test"] in known:
-            results[row["id"]] = ("waiting", "%s is a known failure" % row["test"])
         else:
-            results[row["id"]] = ("waiting", "%s fails unmutated" % row["test"])
-            failed = True
+            why = "a known failure" if row["test"] in known else "failing unmutated"
+            results[row["id"]] = ("waiting", "%s is %s" % (row["test"], why))
+            say("%s: skipped, its test %s is %s" % (row["id"], row["test"], why))
 
     def one(row):
         say("%s: running %s on %s:%s" % (row["id"], row["test"], row["file"], row["line"]))
@@ -312,6 +364,7 @@ def main():
     for state, _ in results.values():
         counts[state] = counts.get(state, 0) + 1
     say("mutants: " + ", ".join("%d %s" % (count, state) for state, count in sorted(counts.items())))
+    say("mutants: %s in %.0f s" % ("FAILED" if failed else "passed", time.time() - started))
     return 1 if failed else 0
 
 
