@@ -194,6 +194,28 @@ Property               Meaning
                        its count
 =====================  ======================================================
 
+Sweep handshake of the register file
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The init and state sweeps of ``atc_regs`` offer one row at a time on the
+maintenance request. A row that is not taken must be offered again
+unchanged in the next cycle, so the sweep visits every row exactly once
+however often the arbiter holds it back. A policy change withdraws the
+request and starts the sweep again. ``atc_hold_prop`` states this for any
+valid and ready pair, and ``regs.sby`` proves it on ``atc_regs`` at
+``SET_W`` 7 with every input free (k-induction, depth 2, unbounded).
+
+=====================  ======================================================
+Property               Meaning
+=====================  ======================================================
+``hold_valid``         A request not taken is still valid in the next cycle
+``hold_payload``       Its operation and line address are unchanged
+=====================  ======================================================
+
+In the slice the sweep is taken in every cycle, because the port is closed
+while it runs, so simulation sees the rule hold without ever exercising it.
+The proof is what covers it.
+
 Write-back buffer
 ~~~~~~~~~~~~~~~~~
 
@@ -252,12 +274,14 @@ under load, at the commit that added them.
 =============  =========  ===============================  =======  ======
 File           Task       Kind                             Result   Time
 =============  =========  ===============================  =======  ======
-resp.sby       rd_prove   k-induction, depth 2, unbounded  PASS     113 s
+resp.sby       rd_prove   k-induction, depth 2, unbounded  PASS     123 s
 resp.sby       rd_cover   wait of 3 grants, depth 8        PASS     3 s
 resp.sby       wr_prove   k-induction, depth 2, unbounded  PASS     7 s
 resp.sby       wr_cover   wait of 3 grants, depth 8        PASS     1 s
 arb.sby        prove      k-induction, depth 2, unbounded  PASS     3 s
 arb.sby        cover      wait of 3 grants, depth 8        PASS     14 s
+regs.sby       prove      k-induction, depth 2, unbounded  PASS     1 s
+regs.sby       cover      row held back, then taken        PASS     1 s
 =============  =========  ===============================  =======  ======
 
 We also ran the proofs on mutated copies. With mutant m30 the pointer keeps
