@@ -8,7 +8,9 @@ changed by these runs, and no mutant is ever committed as RTL.
 
 The table ``dv/mutants/mutants.tsv`` holds every mutant: the file and line,
 the old and new text, the test that should catch it and the result of the
-last recorded run. The table was committed before the first run. A row
+last recorded run. The test is a top-level test of ``dv/tests/list.txt`` or
+a proof task, written ``formal.FILE.TASK`` for task ``TASK`` of
+``dv/formal/FILE.sby``. The table was committed before the first run. A row
 leaves it only when its mutant does not build or its line no longer exists,
 and a later draw only adds rows.
 
@@ -62,6 +64,8 @@ Unit files                                      Test
 
 More rows are drawn with ``draw.py --add --seed N`` and a seed not used
 before. The new rows get the next free IDs, and an ID is never reused.
+``--files`` limits a draw to some unit files, which is how a new unit gets
+its own rows.
 
 Running the mutants
 -------------------
@@ -76,7 +80,9 @@ run.
 Each mutant then gets its own copy. The old text is found on its line, or
 by its text at the nearest place if the line has moved, and replaced by the
 new text. The testbench is built by the Makefile's own Verilator rule and
-the test runs with the plusargs of ``dv/tests/list.txt``. The copy starts
+the test runs with the plusargs of ``dv/tests/list.txt``. A proof task runs
+with ``sby`` in the mutated copy instead, and its baseline is the same task
+on the unmutated copy. The copy starts
 from the baseline's object files, so make compiles only what the mutant
 changes, plus the precompiled header and the simulator runtime.
 
@@ -97,12 +103,34 @@ waived         Accepted with a written reason. At most two rows may be
 =============  ==========================================================
 
 ``make mutants`` runs every mutant whose test passes, over ``JOBS``
-parallel builds of one compile job each. It fails when a mutant survives or
-times out and is neither equivalent nor waived, when a row has to leave the
-table, and when a named test fails unmutated without a known-issues entry.
+parallel builds of one compile job each. A unit joins when its own test
+passes: a row whose test fails unmutated is skipped, and the run names it
+and the test. The target fails when a mutant survives or times out and is
+neither equivalent nor waived, and when a row has to leave the table. A
+killed mutant is one whose test failed or whose proof did not pass. A build
+error or a wall-clock time-out is never a kill, but the testbench's cycle
+watchdog is.
 A single mutant is run with ``run.py --build DIR m07``. ``--record`` writes
 the results into the table, and ``--test NAME`` tries the chosen mutants
 against another test without recording anything.
+
+Equivalence proofs
+------------------
+
+``dv/mutants/equiv.py`` proves a mutant equivalent to the original unit. It
+exports the commit twice, applies the mutant to one copy and runs Yosys's
+``equiv_make`` and ``equiv_simple`` on the flattened unit. Signals of the
+same name in both copies are matched, apart from those the mutant changes
+on purpose, which are listed with the unit in the script. Every matched
+signal (the outputs among them) must then be proved equal, each from the
+matched signals a few cycles back. Both copies are assumed to start in the
+same state.
+
+For example, m04 gives ``s2_inst_bypass_next`` a default of 1. The two
+install-bypass flags of S2 and S3 then differ from the original whenever no
+install is in the stage, so they are left unmatched, and the proof shows
+that no output and no other register of ``atc_tagpipe`` ever sees the
+difference.
 
 Results
 -------
