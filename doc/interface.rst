@@ -130,10 +130,10 @@ interconnect that ignores the bits can fill the holding buffer with requests
 of a class that has no room. The channel then stalls until that class frees
 a tracker, and requests of other classes wait behind it. For example, with
 ``RD_QUOTA[3].MAX`` = 8 and eight reads of class 3 in flight, a ninth read
-of class 3 and a read of class 5 presented after it both wait in the
-holding buffer. The class 5 read enters a tracker in the next cycle, because
-it may pass the class 3 read, and a third request presented then is accepted
-into the buffer. A fourth sees ARREADY low until a class 3 read completes.
+of class 3 waits in the holding buffer. A read of class 5 presented next
+enters a tracker at its handshake, because it may pass the class 3 read.
+A tenth read of class 3 then fills the buffer, and ARREADY stays low until a
+class 3 read completes.
 
 * A read returns the whole 64-byte line in one beat, byte ``i`` of the line
   on RDATA[8i+7:8i], whatever ARSIZE and the low address bits are.
@@ -582,9 +582,11 @@ Notes on the registers:
   read and 32 write trackers: a write that would make MAX zero or larger
   than the tracker count, RESERVE larger than MAX, or the sum of all RESERVE
   fields larger than 63 (reads) or 31 (writes) is refused with PSLVERR and
-  changes nothing. A new quota applies from the cycle after the write. A
-  class that holds more trackers than a lowered MAX keeps them and takes no
-  new one until it is below.
+  changes nothing. A new quota applies, and the room bits follow it, from
+  the third cycle after the write's access phase. Requests presented in the
+  two cycles before may be judged by either quota. A class that holds more
+  trackers than a lowered MAX keeps them and takes no new one until it is
+  below.
 * The write-back buffer is split between the classes and maintenance.
   ``WB_MAINT`` entries are kept for maintenance write-backs, and the classes
   share the other ``16 - WB_MAINT``, each class holding at most ``WB_CAP``
@@ -608,7 +610,10 @@ Notes on the registers:
   policies not yet built. A change starts a state reset: every set's state
   row returns to its initial value, and ``PSEL``, ``PD``, histograms and
   LFSRs return to their reset values, while ``STATUS.STATE_RESET`` is 1.
-  Tags and data are kept.
+  ``STATE_RESET`` falls when both the state sweep and the clear of the PDP
+  sampler histories have finished. Tags and data are kept. A policy write
+  during the init sweep, a state reset or the history clear is refused with
+  PSLVERR.
 * ``PDP_CFG.EPOCH`` is at least 1024; smaller values are refused with
   PSLVERR.
 * ``PDP_CFG`` resets to 0x1000000E (EPOCH 4096, COVER 14).
@@ -665,8 +670,9 @@ compete each is granted at least every second slot, and maintenance takes at
 most one in eight. The latency guarantee therefore holds for a protected
 class that offers at most one read hit every three cycles on average, with
 at least two and at most four cycles between its requests, presented
-through the room bits: its 99th-percentile latency from ARVALID to the R
-beat is at most 16 cycles, and its hit count equals its count when it runs
+through the room bits, and with a read-tracker reserve that covers its reads
+in flight (``RD_QUOTA.RESERVE`` of 8 in the tests): its 99th-percentile
+latency from ARVALID to the R beat is at most 16 cycles, and its hit count equals its count when it runs
 alone, in LRU, DRRIP and PDP modes, while one other class streams misses at
 its full MSHR maximum (up to 30) or full-line write misses. A protected load
 near one read every two cycles or above leaves too few slots for the
