@@ -9,24 +9,81 @@ failures instead of failing the run.
 Failing tests
 -------------
 
-The isolation target is missed when the protected class offers a read about
-every 1.5 cycles (gaps of 0 to 3 cycles, 0.67 lookups a cycle). Together with
-the streamer's lookups and installs this asks for more than the one lookup a
-cycle that the tag pipeline serves, so the protected class's queue grows and
-its 99th-percentile latency reaches 87 to 119 cycles (``make test``). At one
-read every two cycles the 99th percentile is 21 cycles. At one read every
-three cycles (the ``_light`` variants) it is 9 to 11 cycles and every variant
-passes, with equal hit counts in all of them.
+The isolation tests now run the requester as an interconnect that honours
+the room bits. The streamer presents whenever its class has room, the
+protected class reserves 8 read trackers, and latency is measured from the
+first ARVALID. In this build the room outputs are high for every class
+whenever the port accepts and the tracker quota registers are refused, so
+every variant fails on the refused quota writes and the room check. With
+the protected reads at one every three cycles (``_light``) the p99 from
+ARVALID was 13 to 15 cycles behind a read streamer and 8 to 9 behind the
+write streamer. At gaps of 0 to 3 cycles it was 13 to 15 cycles behind a
+read streamer, because the protected reads waited 3,460 to 5,892 cycles in
+the requester behind a streamer request that was held at ARREADY, and 129
+cycles behind the write streamer. The specification expects that load to
+overrun the pipeline, so those variants are expected to keep failing.
 
-* ``isolation.lru``: p99 87 cycles at 0.67 protected lookups a cycle, limit 16
-* ``isolation.drrip``: same load as ``isolation.lru``, p99 above 16 cycles
-* ``isolation.pdp``: same load, p99 87 cycles
-* ``isolation.lru_max30``: same load with the streamer at MAX 30, p99 92 cycles
-* ``isolation.drrip_max30``: same load with the streamer at MAX 30, p99 above 16 cycles
-* ``isolation.pdp_max30``: same load with the streamer at MAX 30, p99 above 16 cycles
-* ``isolation.lru_writes``: same load against a full-line write streamer, p99 119 cycles
-* ``isolation.drrip_writes``: same load against a full-line write streamer, p99 above 16 cycles
-* ``isolation.pdp_writes``: same load against a full-line write streamer, p99 above 16 cycles
+* ``isolation.lru``: quota writes refused; p99 15 cycles from ARVALID,
+  protected reads held up to 5,838 cycles before ARVALID
+* ``isolation.drrip``: quota writes refused; p99 15 cycles, held up to 5,880
+  cycles before ARVALID
+* ``isolation.pdp``: quota writes refused; p99 14 cycles, held up to 5,892
+  cycles before ARVALID
+* ``isolation.lru_max30``: quota writes refused; p99 13 cycles, held up to
+  3,555 cycles before ARVALID
+* ``isolation.drrip_max30``: quota writes refused; p99 14 cycles, held up to
+  3,539 cycles before ARVALID
+* ``isolation.pdp_max30``: quota writes refused; p99 14 cycles, held up to
+  3,460 cycles before ARVALID
+* ``isolation.lru_writes``: quota writes refused; p99 129 cycles, limit 16
+* ``isolation.drrip_writes``: quota writes refused; p99 129 cycles, limit 16
+* ``isolation.pdp_writes``: quota writes refused; p99 129 cycles, limit 16
+* ``isolation.lru_light``: quota writes refused and room bits high for a
+  class at its tracker limit; p99 14 cycles
+* ``isolation.drrip_light``: as ``isolation.lru_light``; p99 15 cycles
+* ``isolation.pdp_light``: as ``isolation.lru_light``; p99 15 cycles
+* ``isolation.lru_max30_light``: as ``isolation.lru_light``; p99 14 cycles
+* ``isolation.drrip_max30_light``: as ``isolation.lru_light``; p99 13 cycles
+* ``isolation.pdp_max30_light``: as ``isolation.lru_light``; p99 14 cycles
+* ``isolation.lru_writes_light``: as ``isolation.lru_light``; p99 9 cycles
+* ``isolation.drrip_writes_light``: as ``isolation.lru_light``; p99 9 cycles
+* ``isolation.pdp_writes_light``: as ``isolation.lru_light``; p99 8 cycles
+
+The tests below check the tracker quotas, the room outputs, the replay
+queue and the write-back buffer copy, which this build does not have yet.
+Each fails for that reason.
+
+* ``regs``: WB_CAP resets to 8 and accepts 8, the specification gives reset
+  7 and refuses ``2 * WB_CAP + WB_MAINT`` above 16
+* ``regs_limits``: WB_MAINT, RD_QUOTA, WR_QUOTA and PDP_PD read zero with
+  PSLVERR
+* ``room_tracker_quota``: RD_QUOTA writes refused, a class with MAX 5 holds
+  12 read trackers, room high for a class at its limit
+* ``room_hits_beside_misses``: a hit waits 302 cycles at ARREADY while the
+  missing class holds the trackers (second review case 5)
+* ``room_ignored``: the fourth request is accepted about 490 cycles before
+  any read of the full class completes
+* ``room_ready_registered``: tracker quota writes refused and room high for
+  the class at its limit; READY itself held steady through every cycle
+* ``replay_hits_pass``: hits of a class waiting for an MSHR are answered
+  only after the waiting miss, about 600 cycles after ARVALID
+* ``replay_line_order``: requests waiting for one line complete their
+  lookups out of acceptance order
+* ``replay_class_held``: a held-back miss of a class at MSHR MAX 1 completes
+  before an older parked miss of that class
+* ``wbb_copy_poll``: the first poll of an evicted dirty line waits for the
+  stalled B, and the watchdog ends the test
+* ``wbb_clean_cap1``: WB_MAINT refused, a read of a dirty line in the buffer
+  waits for B
+* ``corner_wbb_read``: polls of a dirty buffered line wait for its B instead
+  of copying the entry
+* ``second_review_wbb_pair``: a read behind a dirty eviction waits for B
+  instead of copying, and a zero-mask write to a buffered line merges
+  instead of bypassing
+* ``random_multi.room``: tracker quota writes refused and room bits high
+  for classes at their limit
+* ``random_multi.room_single_id``: as ``random_multi.room``
+* ``random_multi.room_ignored``: tracker quota writes refused
 
 Proofs
 ------

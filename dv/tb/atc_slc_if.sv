@@ -54,6 +54,10 @@ interface atc_slc_if (
   logic [  7:0] s_axi_bid;
   logic [  1:0] s_axi_bresp;
 
+  // Class room
+  logic [ 15:0] s_axi_arroom;
+  logic [ 15:0] s_axi_awroom;
+
   // Downstream read
   logic         m_axi_arvalid;
   logic         m_axi_arready;

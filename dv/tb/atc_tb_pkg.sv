@@ -37,13 +37,17 @@ package atc_tb_pkg;
   localparam bit [11:0] REG_MAINT_ADDR_LO = 12'h02C;
   localparam bit [11:0] REG_MAINT_ADDR_HI = 12'h030;
   localparam bit [11:0] REG_MAINT_COUNT = 12'h034;
+  localparam bit [11:0] REG_WB_MAINT = 12'h038;
   localparam bit [11:0] REG_ECC_CORR = 12'h040;
   localparam bit [11:0] REG_ECC_UNCORR = 12'h044;
   localparam bit [11:0] REG_ERR_ADDR_LO = 12'h048;
   localparam bit [11:0] REG_ERR_ADDR_HI = 12'h04C;
   localparam bit [11:0] REG_ERR_INJECT = 12'h058;
+  localparam bit [11:0] REG_PDP_PD = 12'h080;
   localparam bit [11:0] REG_WAY_MASK = 12'h100;
   localparam bit [11:0] REG_MSHR_QUOTA = 12'h140;
+  localparam bit [11:0] REG_RD_QUOTA = 12'h180;
+  localparam bit [11:0] REG_WR_QUOTA = 12'h1C0;
   localparam bit [11:0] REG_COUNTERS = 12'h200;
 
   localparam int STATUS_READY = 0;
@@ -53,6 +57,19 @@ package atc_tb_pkg;
   localparam int IRQ_ECC_UNCORR = 2;
   localparam int IRQ_FILL_ERR = 3;
   localparam int IRQ_WB_ERR = 4;
+
+  // Trackers behind the upstream port
+  localparam int READ_TRACKERS = 64;
+  localparam int WRITE_TRACKERS = 32;
+  localparam int RD_MAX_RESET = 64;
+  localparam int WR_MAX_RESET = 32;
+
+  // How the requester treats the room outputs
+  localparam int ROOM_IGNORE = 0;
+  localparam int ROOM_INTERCONNECT = 1;
+
+  // Cycles after a quota write before the room rule is checked again
+  localparam int QUOTA_SETTLE = 3;
 
   typedef class atc_env;
 
@@ -70,6 +87,9 @@ package atc_tb_pkg;
 
     bit             aw_done;
     int             w_sent;
+    bit             presented;
+    longint         create_cycle;
+    longint         present_cycle;
     bit             accepted;
     longint         accept_cycle;
     bit             done;
@@ -88,11 +108,19 @@ package atc_tb_pkg;
       this.burst = 2'($urandom_range(2));
       aw_done = 0;
       w_sent = 0;
+      presented = 0;
+      create_cycle = 0;
+      present_cycle = 0;
       accepted = 0;
       accept_cycle = 0;
       done = 0;
       abandoned = 0;
       done_cycle = 0;
+    endfunction
+
+    // Cycles from the first VALID to the last response beat
+    function int latency();
+      return int'(done_cycle - present_cycle);
     endfunction
 
     function bit [1:0] last_resp();
@@ -162,6 +190,32 @@ package atc_tb_pkg;
     longint                    r_beats;
     longint                    b_count;
 
+    // Interconnect mode: one queue per class, presented only with room
+    int                        room_mode;
+    bit                        manual_ar;
+    bit                        manual_aw;
+    atc_req                    ar_class_queue [ 16] [$];
+    atc_req                    aw_class_queue [ 16] [$];
+    int                        ar_turn;
+    int                        aw_turn;
+
+    // Trackers held per class, and the room that follows from them
+    int                        rd_held        [ 16];
+    int                        wr_held        [ 16];
+    int                        rd_held_peak   [ 16];
+    int                        wr_held_peak   [ 16];
+    int                        rd_max         [ 16];
+    int                        rd_reserve     [ 16];
+    int                        wr_max         [ 16];
+    int                        wr_reserve     [ 16];
+    bit                        room_check;
+    bit                        room_known;
+    longint                    room_check_from;
+    bit                [ 15:0] ar_room_expected;
+    bit                [ 15:0] aw_room_expected;
+    longint                    room_mismatches;
+    longint                    room_low_cycles[16];
+
     function new(virtual atc_slc_if vif, atc_env env);
       this.vif = vif;
       this.env = env;
@@ -178,11 +232,52 @@ package atc_tb_pkg;
       b_stalled = 0;
       r_beats = 0;
       b_count = 0;
+      room_mode = ROOM_IGNORE;
+      manual_ar = 0;
+      manual_aw = 0;
+      ar_turn = 0;
+      aw_turn = 0;
+      room_check = 1;
+      room_mismatches = 0;
+      room_check_from = 0;
+      reset_quotas();
+      clear_trackers();
+    endfunction
+
+    function void reset_quotas();
+      for (int c = 0; c < 16; c++) begin
+        rd_max[c] = RD_MAX_RESET;
+        rd_reserve[c] = 1;
+        wr_max[c] = WR_MAX_RESET;
+        wr_reserve[c] = 1;
+      end
+    endfunction
+
+    function void clear_trackers();
+      for (int c = 0; c < 16; c++) begin
+        rd_held[c] = 0;
+        wr_held[c] = 0;
+        rd_held_peak[c] = 0;
+        wr_held_peak[c] = 0;
+        room_low_cycles[c] = 0;
+      end
+      room_known = 0;
+    endfunction
+
+    function void clear_peaks();
+      for (int c = 0; c < 16; c++) begin
+        rd_held_peak[c] = rd_held[c];
+        wr_held_peak[c] = wr_held[c];
+      end
     endfunction
 
     function void send(atc_req req);
       outstanding++;
-      if (req.is_write) begin
+      req.create_cycle = env.cycle;
+      if (room_mode == ROOM_INTERCONNECT) begin
+        if (req.is_write) aw_class_queue[req.cls].push_back(req);
+        else ar_class_queue[req.cls].push_back(req);
+      end else if (req.is_write) begin
         aw_queue.push_back(req);
         w_queue.push_back(req);
       end else begin
@@ -203,6 +298,13 @@ package atc_tb_pkg;
       end
       if (ar_current != null) ar_current.abandoned = 1;
       if (aw_current != null) aw_current.abandoned = 1;
+      for (int c = 0; c < 16; c++) begin
+        foreach (ar_class_queue[c][i]) ar_class_queue[c][i].abandoned = 1;
+        foreach (aw_class_queue[c][i]) aw_class_queue[c][i].abandoned = 1;
+        ar_class_queue[c].delete();
+        aw_class_queue[c].delete();
+      end
+      clear_trackers();
       ar_queue.delete();
       aw_queue.delete();
       w_queue.delete();
@@ -228,7 +330,13 @@ package atc_tb_pkg;
       return percent >= 100 || $urandom_range(99) < percent;
     endfunction
 
+    function void mark_presented(atc_req req);
+      req.presented = 1;
+      req.present_cycle = env.cycle + 1;
+    endfunction
+
     function void drive_ar(atc_req req);
+      mark_presented(req);
       vif.s_axi_arvalid <= 1;
       vif.s_axi_arid <= req.id;
       vif.s_axi_araddr <= req.addr;
@@ -243,6 +351,7 @@ package atc_tb_pkg;
     endfunction
 
     function void drive_aw(atc_req req);
+      mark_presented(req);
       vif.s_axi_awvalid <= 1;
       vif.s_axi_awid <= req.id;
       vif.s_axi_awaddr <= req.addr;
@@ -260,8 +369,11 @@ package atc_tb_pkg;
     function void step();
       atc_req req;
 
+      check_room();
+
       // Address and data handshakes
       if (ar_current != null && vif.s_axi_arready) begin
+        take_tracker(0, ar_current.cls);
         ar_current.accepted = 1;
         ar_current.accept_cycle = env.cycle;
         read_pending[ar_current.id].push_back(ar_current);
@@ -269,6 +381,7 @@ package atc_tb_pkg;
         ar_current = null;
       end
       if (aw_current != null && vif.s_axi_awready) begin
+        take_tracker(1, aw_current.cls);
         aw_current.accepted = 1;
         aw_current.aw_done = 1;
         aw_current.accept_cycle = env.cycle;
@@ -290,15 +403,24 @@ package atc_tb_pkg;
       if (vif.s_axi_rvalid && vif.s_axi_rready) r_beat();
       if (vif.s_axi_bvalid && vif.s_axi_bready) b_resp();
       check_stable();
+      predict_room();
 
-      // Next address beats
-      if (ar_current == null && ar_queue.size() != 0 && chance(ar_rate)) begin
+      // Next address beats; in interconnect mode they wait for the room bits
+      if (manual_ar) begin
+        // pins driven by the test
+      end else if (room_mode == ROOM_INTERCONNECT) begin
+        if (ar_current == null) vif.s_axi_arvalid <= 0;
+      end else if (ar_current == null && ar_queue.size() != 0 && chance(ar_rate)) begin
         ar_current = ar_queue.pop_front();
         drive_ar(ar_current);
       end else if (ar_current == null) begin
         vif.s_axi_arvalid <= 0;
       end
-      if (aw_current == null && aw_queue.size() != 0 && chance(aw_rate)) begin
+      if (manual_aw) begin
+        // pins driven by the test
+      end else if (room_mode == ROOM_INTERCONNECT) begin
+        if (aw_current == null) vif.s_axi_awvalid <= 0;
+      end else if (aw_current == null && aw_queue.size() != 0 && chance(aw_rate)) begin
         aw_current = aw_queue.pop_front();
         drive_aw(aw_current);
       end else if (aw_current == null) begin
@@ -345,6 +467,7 @@ package atc_tb_pkg;
             "RLAST %0d on beat %0d of %s", vif.s_axi_rlast, req.rdata.size() - 1, req.describe()));
       env.sb_r_beat(vif.s_axi_rid, vif.s_axi_rdata, vif.s_axi_rresp, vif.s_axi_rlast);
       if (last_expected || vif.s_axi_rlast) begin
+        rd_held[req.cls]--;
         void'(read_pending[vif.s_axi_rid].pop_front());
         req.done = 1;
         req.done_cycle = env.cycle;
@@ -365,11 +488,146 @@ package atc_tb_pkg;
       if (req.w_sent <= req.len)
         env.error($sformatf("B before all W beats of %s (%0d sent)", req.describe(), req.w_sent));
       void'(write_pending[vif.s_axi_bid].pop_front());
+      wr_held[req.cls]--;
       req.resp.push_back(vif.s_axi_bresp);
       req.done = 1;
       req.done_cycle = env.cycle;
       outstanding--;
       env.sb_b_resp(vif.s_axi_bid, vif.s_axi_bresp);
+    endfunction
+
+    // Interconnect mode, called a little after the edge, once the room bits
+    // of the new cycle are out: each channel presents the next class in turn
+    // whose room bit is high, and W beats follow in AW order.
+    function void present();
+      int cls;
+      if (room_mode != ROOM_INTERCONNECT) return;
+      if (!manual_ar && ar_current == null && chance(ar_rate)) begin
+        cls = next_class(0);
+        if (cls >= 0) begin
+          ar_current = ar_class_queue[cls].pop_front();
+          ar_turn = (cls + 1) % 16;
+          drive_ar(ar_current);
+        end
+      end
+      if (!manual_aw && aw_current == null && chance(aw_rate)) begin
+        cls = next_class(1);
+        if (cls >= 0) begin
+          aw_current = aw_class_queue[cls].pop_front();
+          aw_turn = (cls + 1) % 16;
+          w_queue.push_back(aw_current);
+          drive_aw(aw_current);
+        end
+      end
+    endfunction
+
+    function int next_class(bit is_write);
+      bit [15:0] room = is_write ? vif.s_axi_awroom : vif.s_axi_arroom;
+      for (int k = 0; k < 16; k++) begin
+        int cls = ((is_write ? aw_turn : ar_turn) + k) % 16;
+        int waiting = is_write ? aw_class_queue[cls].size() : ar_class_queue[cls].size();
+        if (waiting != 0 && room[cls] === 1'b1) return cls;
+      end
+      return -1;
+    endfunction
+
+    function int queued(int cls, bit is_write);
+      return is_write ? aw_class_queue[cls].size() : ar_class_queue[cls].size();
+    endfunction
+
+    // Quotas as programmed, for the room rule
+    function void set_quota(bit is_write, int cls, int max, int reserve);
+      if (is_write) begin
+        wr_max[cls] = max;
+        wr_reserve[cls] = reserve;
+      end else begin
+        rd_max[cls] = max;
+        rd_reserve[cls] = reserve;
+      end
+      room_check_from = env.cycle + QUOTA_SETTLE;
+    endfunction
+
+    function void take_tracker(bit is_write, int cls);
+      if (is_write) wr_held[cls]++;
+      else rd_held[cls]++;
+    endfunction
+
+    // Class c may take a tracker below its MAX, and below its RESERVE or
+    // while more trackers are free than the unused reserves of all classes
+    function bit [15:0] room_rule(bit is_write);
+      bit [15:0] room;
+      int free = is_write ? WRITE_TRACKERS : READ_TRACKERS;
+      int unused = 0;
+      for (int c = 0; c < 16; c++) begin
+        int held = is_write ? wr_held[c] : rd_held[c];
+        int reserve = is_write ? wr_reserve[c] : rd_reserve[c];
+        free -= held;
+        if (reserve > held) unused += reserve - held;
+      end
+      for (int c = 0; c < 16; c++) begin
+        int held = is_write ? wr_held[c] : rd_held[c];
+        int max = is_write ? wr_max[c] : rd_max[c];
+        int reserve = is_write ? wr_reserve[c] : rd_reserve[c];
+        room[c] = held < max && (held < reserve || free > unused);
+      end
+      return room;
+    endfunction
+
+    // Peaks are taken at the end of a cycle, so a tracker freed and one
+    // taken in the same cycle do not count twice
+    function void predict_room();
+      for (int c = 0; c < 16; c++) begin
+        if (rd_held[c] > rd_held_peak[c]) rd_held_peak[c] = rd_held[c];
+        if (wr_held[c] > wr_held_peak[c]) wr_held_peak[c] = wr_held[c];
+      end
+      ar_room_expected = room_rule(0);
+      aw_room_expected = room_rule(1);
+      room_known = 1;
+    endfunction
+
+    // The room bits of the cycle that just ended, against the rule applied to
+    // the trackers held at its start. Only in interconnect mode is the holding
+    // buffer known to be empty, so only there is the rule exact. A bit the
+    // rule clears must be low, and a bit it sets must be high unless READY
+    // was held low (reset, sweep, state reset or quiesce).
+    function void check_room();
+      for (int c = 0; c < 16; c++) if (vif.s_axi_arroom[c] !== 1'b1) room_low_cycles[c]++;
+      if (!room_known || !room_check || room_mode != ROOM_INTERCONNECT) return;
+      if (env.cycle < room_check_from) return;
+      if ($isunknown({vif.s_axi_arroom, vif.s_axi_awroom})) begin
+        room_error("room bits unknown");
+        return;
+      end
+      room_compare("ARROOM", vif.s_axi_arroom, ar_room_expected, vif.s_axi_arready, rd_held);
+      room_compare("AWROOM", vif.s_axi_awroom, aw_room_expected, vif.s_axi_awready, wr_held);
+    endfunction
+
+    function void room_compare(string name, bit [15:0] seen, bit [15:0] expected, bit ready,
+                               int held[16]);
+      bit [15:0] wrong = seen & ~expected;
+      if (ready) wrong |= expected & ~seen;
+      else if (seen != 0) wrong |= seen;
+      if (wrong == 0) return;
+      for (int c = 0; c < 16; c++)
+        if (wrong[c]) begin
+          room_error($sformatf(
+                     "%s[%0d] is %0d with READY %0d, expected %0d (class holds %0d trackers)",
+                     name,
+                     c,
+                     seen[c],
+                     ready,
+                     expected[c],
+                     held[c]
+                     ));
+          break;
+        end
+    endfunction
+
+    // The first mismatches are reported, the rest counted
+    function void room_error(string message);
+      room_mismatches++;
+      if (room_mismatches <= 10) env.error(message);
+      else env.errors++;
     endfunction
 
     // A stalled response must hold its payload until it is taken
@@ -802,6 +1060,12 @@ package atc_tb_pkg;
     longint release_cycle;
     longint first_upstream_ready;
 
+    // READY and room changes away from a clock edge
+    time edge_time;
+    time clock_period;
+    bit steady_reset;
+    longint ready_glitches;
+
     function new(virtual atc_slc_if vif, int set_w);
       this.vif = vif;
       this.set_w = set_w;
@@ -820,6 +1084,10 @@ package atc_tb_pkg;
       verbose = 0;
       release_cycle = 0;
       first_upstream_ready = -1;
+      edge_time = 0;
+      clock_period = 0;
+      steady_reset = 0;
+      ready_glitches = 0;
       model = new(set_w);
       sb = null;
       requester = new(vif, this);
@@ -1083,7 +1351,44 @@ package atc_tb_pkg;
     task run();
       fork
         clock_loop();
+        edge_watch();
+        ready_watch();
       join_none
+    endtask
+
+    task edge_watch();
+      forever begin
+        @(posedge vif.clk);
+        if (edge_time != 0) clock_period = $time - edge_time;
+        edge_time = $time;
+        steady_reset = vif.rst_n;
+      end
+    endtask
+
+    // ARREADY, AWREADY and the room bits are registers, so they may change
+    // only at a clock edge. The interconnect mode changes the requests a
+    // little after the edge, which makes any path from a request to them
+    // show up here. The edge process and this one can wake in either order
+    // within the edge's time step, so a full period counts as the edge too.
+    task ready_watch();
+      forever begin
+        time since;
+        @(vif.s_axi_arready or vif.s_axi_awready or vif.s_axi_arroom or vif.s_axi_awroom);
+        since = $time - edge_time;
+        if (clock_period != 0 && vif.rst_n === 1'b1 && steady_reset && since != 0 &&
+            since != clock_period) begin
+          ready_glitches++;
+          if (ready_glitches <= 10)
+            error($sformatf(
+                  "ARREADY %b AWREADY %b ARROOM %04h AWROOM %04h changed %0t after the clock edge",
+                  vif.s_axi_arready,
+                  vif.s_axi_awready,
+                  vif.s_axi_arroom,
+                  vif.s_axi_awroom,
+                  since
+                  ));
+        end
+      end
     endtask
 
     task clock_loop();
@@ -1107,6 +1412,10 @@ package atc_tb_pkg;
           requester.step();
           memory.step();
           apb.step();
+          if (requester.room_mode == ROOM_INTERCONNECT) begin
+            #1;
+            requester.present();
+          end
         end
         if (cycle - last_progress > watchdog_limit) begin
           error($sformatf(
@@ -1174,6 +1483,17 @@ package atc_tb_pkg;
       if (slverr) error($sformatf("PSLVERR on read of %03h", addr));
     endtask
 
+    // Tracker quotas, also given to the room rule
+    task set_rd_quota(int cls, int max, int reserve);
+      reg_write(REG_RD_QUOTA + 12'(4 * cls), (32'(max) << 8) | 32'(reserve));
+      requester.set_quota(0, cls, max, reserve);
+    endtask
+
+    task set_wr_quota(int cls, int max, int reserve);
+      reg_write(REG_WR_QUOTA + 12'(4 * cls), (32'(max) << 8) | 32'(reserve));
+      requester.set_quota(1, cls, max, reserve);
+    endtask
+
     task set_way_mask(int cls, bit [15:0] mask);
       reg_write(REG_WAY_MASK + 12'(4 * cls), {16'h0, mask});
       model.set_way_mask(cls, mask);
@@ -1189,6 +1509,7 @@ package atc_tb_pkg;
       apb.drop_all();
       repeat (length) @(negedge vif.clk);
       model.reset();
+      requester.reset_quotas();
       if (sb != null) sb.reset();
       for (int c = 0; c < 16; c++) begin
         model.set_way_mask(c, 16'hFFFF);

@@ -464,6 +464,11 @@ package atc_tb_tests_pkg;
           env.reg_write(REG_MSHR_QUOTA + 12'(4 * traffic_classes[i]), {
                         18'h0, 6'(arg("MAXQ", 0)), 8'h01});
       if (arg("WB_CAP", 0) != 0) env.reg_write(REG_WB_CAP, arg("WB_CAP", 0));
+      if (arg("ROOM", 0) != 0) env.requester.room_mode = ROOM_INTERCONNECT;
+      foreach (traffic_classes[i]) begin
+        if (arg("RDMAX", 0) != 0) env.set_rd_quota(traffic_classes[i], arg("RDMAX", 0), 1);
+        if (arg("WRMAX", 0) != 0) env.set_wr_quota(traffic_classes[i], arg("WRMAX", 0), 1);
+      end
 
       fork
         random_traffic(ops, arg("OUTSTANDING", 48));
@@ -792,13 +797,11 @@ package atc_tb_tests_pkg;
       bit slverr;
       bit [31:0] config_value = 32'(set_w) | (32'd15 << 8) | (32'd31 << 16) | (32'd15 << 24);
       bit [11:0] undefined[$] = '{
-          12'h038,
           12'h03C,
           12'h050,
           12'h05C,
+          12'h070,
           12'h0FC,
-          12'h180,
-          12'h1FC,
           12'h300,
           12'h7FC,
           12'hFFC
@@ -835,7 +838,7 @@ package atc_tb_tests_pkg;
       expect_reg(12'h06C, 0, "POISON_CLEAR");
       expect_reg(REG_EPSILON, 1, "EPSILON");
       expect_reg(REG_PDP_CFG, 32'h1000_000E, "PDP_CFG");
-      expect_reg(REG_WB_CAP, 8, "WB_CAP");
+      expect_reg(REG_WB_CAP, 7, "WB_CAP");
       expect_reg(REG_MAINT_CMD, 0, "MAINT_CMD");
       expect_reg(REG_MAINT_SETWAY, 0, "MAINT_SETWAY");
       expect_reg(REG_MAINT_ADDR_LO, 0, "MAINT_ADDR_LO");
@@ -896,13 +899,13 @@ package atc_tb_tests_pkg;
       for (int policy = 1; policy < 8; policy++)
         expect_refused(REG_CTRL, policy, "policy change without quiesce");
 
-      // Write-back cap range
+      // Write-back cap range, WB_MAINT at its reset value of 2
       expect_refused(REG_WB_CAP, 0, "WB_CAP 0");
+      expect_refused(REG_WB_CAP, 8, "WB_CAP 8");
       expect_refused(REG_WB_CAP, 17, "WB_CAP 17");
       expect_refused(REG_WB_CAP, 31, "WB_CAP 31");
       expect_accepted(REG_WB_CAP, 1, "WB_CAP 1");
-      expect_accepted(REG_WB_CAP, 16, "WB_CAP 16");
-      expect_accepted(REG_WB_CAP, 8, "WB_CAP 8");
+      expect_accepted(REG_WB_CAP, 7, "WB_CAP 7");
 
       // MSHR quota rules; reserves start at 16 x 1
       expect_refused(REG_MSHR_QUOTA + 12'd12, 32'h0000, "MAX zero");
@@ -937,7 +940,7 @@ package atc_tb_tests_pkg;
       // Nothing moved
       expect_reg(REG_ID, 32'h4154_4301, "ID at the end");
       expect_reg(REG_CTRL, 0, "CTRL at the end");
-      expect_reg(REG_WB_CAP, 8, "WB_CAP at the end");
+      expect_reg(REG_WB_CAP, 7, "WB_CAP at the end");
       expect_reg(REG_IRQ_MASK, 0, "IRQ_MASK at the end");
       expect_reg(REG_ERR_INJECT, 0, "ERR_INJECT at the end");
       for (int c = 0; c < 16; c++) begin

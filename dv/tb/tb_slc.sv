@@ -11,6 +11,7 @@ module tb_slc #(
   import atc_tb_tests_pkg::*;
   import atc_tb_directed_pkg::*;
   import atc_tb_maint_pkg::*;
+  import atc_tb_room_pkg::*;
 
   logic clk = 1'b0;
 
@@ -64,6 +65,8 @@ module tb_slc #(
       .s_axi_bready(bus.s_axi_bready),
       .s_axi_bid(bus.s_axi_bid),
       .s_axi_bresp(bus.s_axi_bresp),
+      .s_axi_arroom(bus.s_axi_arroom),
+      .s_axi_awroom(bus.s_axi_awroom),
       .m_axi_arvalid(bus.m_axi_arvalid),
       .m_axi_arready(bus.m_axi_arready),
       .m_axi_arid(bus.m_axi_arid),
@@ -126,7 +129,7 @@ module tb_slc #(
   assign bus.s3_inst_resp = dut.s3_inst_resp;
 
   atc_env   env;
-  atc_maint_tests tests;
+  atc_room_tests tests;
 
   initial begin
     string name;
