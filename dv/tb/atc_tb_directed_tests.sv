@@ -820,8 +820,8 @@ package atc_tb_directed_pkg;
         atc_req late_write;
         atc_req polls[$];
         longint since;
-        longint b_cycle;
         int write_backs;
+        int fetches;
 
         // Dirty line in the single way
         if ($urandom_range(1)) begin
@@ -849,8 +849,10 @@ package atc_tb_directed_pkg;
           continue;
         end
 
-        // Poll the line, with one partial write among the polls
+        // Poll the line, with one partial write among the polls. The buffer
+        // entry holds the whole line, so it is copied and nothing waits for B.
         late_write = null;
+        fetches = env.memory.fetch_count.exists(line) ? env.memory.fetch_count[line] : 0;
         for (int i = 0; i < 20; i++) begin
           if (i == 10)
             late_write = post_write(random_id(), line, poller, random_line(), partial_strobe());
@@ -858,39 +860,35 @@ package atc_tb_directed_pkg;
           env.wait_cycles($urandom_range(25, 5));
         end
         after = shadow.get_line(line[47:6]);
-        while (env.cycle < wb_accept_cycle[line] + stall) env.wait_cycles(1);
+        while (env.cycle < wb_accept_cycle[line] + stall && (in_flight_of(polls) != 0 ||
+                                                             !late_write.done))
+          env.wait_cycles(1);
 
         foreach (polls[i])
-        if (polls[i].done)
+        if (!polls[i].done)
           env.error($sformatf(
-                    "round %0d: poll %0d of %010h answered while its write-back had no B",
+                    "round %0d: poll %0d of %010h still waits %0d cycles after its write-back",
                     round,
                     i,
-                    line[47:9]
+                    line[47:9],
+                    stall
                     ));
-        if (late_write.done)
-          env.error(
-              $sformatf(
-              "round %0d: write to %010h answered while its write-back had no B", round, line[47:9]
-              ));
+        if (!late_write.done)
+          env.error($sformatf("round %0d: write to %010h still waits %0d cycles after its write-back",
+                              round, line[47:9], stall));
+        if (env.memory.fetch_count.exists(line) && env.memory.fetch_count[line] != fetches)
+          env.error($sformatf("round %0d: %010h fetched while its write-back had no B", round,
+                              line[47:9]));
+        if (env.memory.wb_outstanding == 0)
+          env.error($sformatf("round %0d: no write-back open during the polls", round));
 
         env.memory.b_stall = 0;
         env.progress();
         wait_all(polls);
         env.wait_done(late_write);
         env.wait_done(evictor);
-        b_cycle = wb_b_cycle.exists(line) ? wb_b_cycle[line] : env.cycle;
-        foreach (polls[i]) begin
-          if (polls[i].done && polls[i].done_cycle <= b_cycle)
-            env.error($sformatf(
-                      "round %0d: poll %0d answered in cycle %0d, memory's B in %0d",
-                      round,
-                      i,
-                      polls[i].done_cycle,
-                      b_cycle
-                      ));
+        foreach (polls[i])
           expect_bytes(polls[i], prior, after, $sformatf("round %0d poll %0d", round, i));
-        end
         completed_okay(late_write, "write to the buffered line");
         expect_line(evictor, other, "evicting read");
         req = post_read(random_id(), line, poller);
@@ -901,6 +899,12 @@ package atc_tb_directed_pkg;
       env.note($sformatf("%0d lookups of buffered lines traced as waits", waits));
       finish_idle();
     endtask
+
+    function int in_flight_of(atc_req reqs[$]);
+      int count = 0;
+      foreach (reqs[i]) if (!reqs[i].done && !reqs[i].abandoned) count++;
+      return count;
+    endfunction
 
     // ------------------------------------------------------------------
     // Zero way mask: every miss bypasses, exact against the model
@@ -1090,7 +1094,11 @@ package atc_tb_directed_pkg;
 
       // Variant 0: dirty eviction, partial write, read. Variant 1: dirty
       // eviction, read, partial write. Variant 2: the line is only in memory,
-      // so the partial write bypasses into the buffer, then the read.
+      // so the partial write bypasses into the buffer, then the read. A read
+      // copies a whole newest entry (variant 1), and the zero-mask write
+      // behind it then finds the line. A zero-mask write that misses
+      // bypasses, and a read waits for the B of a bypassed newest entry
+      // (variants 0 and 2).
       for (int round = 0; round < rounds; round++) begin
         int variant = round % 3;
         int set = fresh_set();
@@ -1142,10 +1150,11 @@ package atc_tb_directed_pkg;
         end
         after = shadow.get_line(line[47:6]);
         env.wait_cycles(400);
-        if (early.done || partial.done)
+        if (early.done != (variant == 1) || partial.done != (variant == 1))
           env.error($sformatf(
-                    "round %0d: read done %0d, partial write done %0d while no write-back of the line had B",
+                    "round %0d variant %0d: read done %0d, partial write done %0d while no write-back of the line had B",
                     round,
+                    variant,
                     early.done,
                     partial.done
                     ));
@@ -1161,7 +1170,7 @@ package atc_tb_directed_pkg;
         wait_memory_quiet();
         completed_okay(partial, "zero-mask partial write");
         expect_bytes(early, prior, after, $sformatf("round %0d read before any B", round));
-        if (early.done && early.done_cycle <= first_b)
+        if (variant != 1 && early.done && early.done_cycle <= first_b)
           env.error($sformatf(
                     "round %0d: read answered in cycle %0d, first B of the line in %0d",
                     round,
@@ -1169,19 +1178,19 @@ package atc_tb_directed_pkg;
                     first_b
                     ));
 
-        // Lookups of a buffered line complete only after its B
+        // A read behind a bypassed entry completes its lookup only after B
         lookups_of(line, TRACE_WRITE, since, writes_seen);
         lookups_of(line, TRACE_READ, since, reads_seen);
-        if (variant == 2 && (writes_seen.size() == 0 || writes_seen[0].kind != LOOKUP_BYPASS))
+        if (variant != 1 && (writes_seen.size() == 0 || writes_seen[0].kind != LOOKUP_BYPASS))
           env.error($sformatf("round %0d: zero-mask write miss was not a bypass", round));
-        if (variant != 2 && writes_seen.size() != 0 && writes_seen[0].cycle <= first_b)
-          env.error($sformatf(
-                    "round %0d: write to a buffered line completed its lookup in cycle %0d, B in %0d",
-                    round,
-                    writes_seen[0].cycle,
-                    first_b
-                    ));
-        if (reads_seen.size() != 0 && reads_seen[0].cycle <= first_b)
+        if (variant == 1 && (writes_seen.size() == 0 || !(writes_seen[0].kind inside {LOOKUP_HIT,
+                                                                                      LOOKUP_MERGE})))
+          env.error($sformatf("round %0d: zero-mask write behind a copying read missed", round));
+        if (variant == 1 && (reads_seen.size() == 0 || reads_seen[0].kind != LOOKUP_ALLOCATE ||
+                             reads_seen[0].cycle >= first_b))
+          env.error($sformatf("round %0d: read of a dirty buffered line was not a copying miss before B",
+                              round));
+        if (variant != 1 && reads_seen.size() != 0 && reads_seen[0].cycle <= first_b)
           env.error($sformatf(
                     "round %0d: read of a buffered line completed its lookup in cycle %0d, B in %0d",
                     round,
