@@ -29,7 +29,9 @@ Plan review
        MSHR frees after its install and the copies, never waiting on
        response order.
      - Directed test ``rv1_single_id_quota``; random
-       ``random_multi.few_ids`` and ``random_multi.single_id``
+       ``random_multi.few_ids``, ``random_multi.single_id`` and
+       ``random_multi.room_single_id`` (one ID, MSHR maximum 1, buffer cap 1,
+       memory holding B)
    * - 2
      - Two partial-write hits to one line in consecutive cycles: the second
        merges onto the old line and erases the first write's bytes. Same for
@@ -86,18 +88,20 @@ Plan review
      - Hang
      - Such quota writes are refused with PSLVERR, and a held class is
        released when its own MSHR or buffer count drops.
-     - ``regs`` test (refused quota writes); ``rv1_single_id_quota`` and
-       ``random_multi.tight_quota`` (held classes under small quotas)
+     - ``regs`` test (refused quota writes); ``replay_class_held`` (a class
+       at MSHR maximum 1 with the limit half of the replay queue full is held
+       while another class's hits and misses complete);
+       ``rv1_single_id_quota`` and ``random_multi.tight_quota``
    * - 9
      - Back-to-back reads of lines in the write-back buffer starve W beats,
        and hit counts depend on how long an entry stays.
      - Starvation, broken isolation
-     - A lookup that finds its line in the write-back buffer is a miss. It
-       waits until the entry has its B and is then looked up again, so the
-       buffer's read port serves W beats alone and the outcome does not
-       depend on the entry's lifetime.
-     - ``lru_exact`` (evicted dirty lines read back); ``corner_wbb_read``
-       (polling reads while memory holds B)
+     - A lookup that finds its line in a whole write-back buffer entry is a
+       miss, filled by copying that entry into its MSHR. W beats and copies
+       share the buffer's read port round-robin.
+     - ``wbb_copy_poll`` (polling reads while memory holds B, every outcome
+       predicted by the model, no fetch of the line); ``corner_wbb_read``;
+       ``lru_exact`` (evicted dirty lines read back)
    * - 10
      - At the sizing point a streaming class's lookups and installs fill the
        pipeline, and with installs granted first a protected class's hit
@@ -113,7 +117,8 @@ Plan review
        then holds its whole class.
      - Broken isolation
      - A per-class write-back buffer cap (``WB_CAP``, default 8).
-     - Write-back buffer checker (cap); ``isolation.*_writes_light``
+     - Write-back buffer checker (cap); ``isolation.*_writes_light`` (full-line
+       write streamer, protected class through the room bits)
 
 Second review
 -------------
@@ -132,13 +137,13 @@ Second review
        write-back entry is filled from the full one and loses the partial
        write.
      - Data corruption
-     - Already handled: a lookup that finds its line in the write-back
-       buffer never copies from it. It waits until every entry of the line
-       has its B, and memory then holds both writes in order.
+     - A lookup copies only from the newest entry of its line, and only
+       when that entry holds the whole line. Behind a bypassed write's entry
+       it waits for that entry's B.
      - Message model (a fetch while the line is buffered is an error);
-       ``second_review_wbb_pair``. Under the waiting rule the two entries
-       can no longer coexist, so the test covers the three orders of
-       eviction, bypassed write and read that can happen.
+       ``second_review_wbb_pair`` covers the three orders of eviction,
+       bypassed write and read: the read copies when the dirty victim is
+       newest and waits for B behind the bypassed write.
    * - 2
      - A bypass MSHR freed outside S3 is matched in S2 by a younger read,
        which then waits on a freed or reused entry.
@@ -167,6 +172,77 @@ Second review
      - A streaming class fills all 64 read trackers, and another class's hits
        wait outside the slice behind ARREADY.
      - Broken isolation at the port
-     - Still open. A fix needs per-class tracker reserves and credits
-       exported to the interconnect, which changes the port list.
-     - Listed in the known issues
+     - Per-class read and write tracker quotas with reserves, and the room
+       outputs ``s_axi_arroom`` and ``s_axi_awroom``.
+     - ``room_hits_beside_misses`` (a class at MSHR maximum 8 keeps missing,
+       another class's hits are accepted in the cycle they are presented);
+       ``room_tracker_quota``; ``regs_limits``
+
+Review of the tracker, sampler, maintenance and buffer changes
+--------------------------------------------------------------
+
+The per-class tracker reserves, the room outputs, the deeper sampler, the
+maintenance partition of the write-back buffer and the copy rule were read
+again with the requirements by a reviewer who had no part in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 12
+     - A cleaned line that stays valid is read every cycle after its buffer
+       entry has its B. Each read matches the entry in S2, so the entry never
+       frees, and at a cap of 1 or 2 the next clean or the class's dirty
+       evictions wait for ever.
+     - Hang at small caps
+     - Only a request that misses in the tags and matches the entry holds
+       it. Hits ignore the entry.
+     - ``wbb_clean_cap1`` (``WB_CAP`` and ``WB_MAINT`` at 1, the cleaned line
+       read back to back, a second clean and a dirty eviction of the reading
+       class must complete)
+   * - 13
+     - A class at buffer cap 1 has its only entry released in the cycle its
+       next miss with a dirty victim is in S3. The miss still sees the cap
+       and parks after the release event has passed.
+     - Hang
+     - S3 counts a release of the same cycle as free, or the wake-up is a
+       level checked every cycle.
+     - ``replay_release_park`` and ``replay_release_park.room_ignored``
+       (buffer cap 1 and MSHR maximum 1, short random memory latencies, the
+       test counts parks within a cycle of a write-back B, and the cycle
+       watchdog is cut to 3000 cycles)
+   * - 14
+     - The 512 sampler histories were cleared only by the set sweep, 128
+       cycles in the 128 KiB build, and not at a mode change, so stale
+       entries added false reuses.
+     - Wrong policy
+     - The histories are cleared by their own counter after reset and at
+       every state reset, and the ports wait for it.
+     - ``policy_exact.pdp`` in the 128 KiB build from random initial state.
+       A model-exact run right after a switch from LRU to PDP is not in the
+       list yet.
+   * - 15
+     - A class at its cap of 8 and a large clean holding 8 entries fill the
+       buffer, and a third class's dirty-victim misses all park.
+     - Broken isolation
+     - A maintenance partition (``WB_MAINT``) that classes cannot use, and
+       ``2 * WB_CAP + WB_MAINT`` above 16 is refused with PSLVERR.
+     - ``regs_limits`` (refused and accepted splits). Streaming dirty
+       evictions of one class beside a full-range clean, with a third
+       class's evictions checked, have no test yet.
+   * - 16
+     - Accepting a request only when its own class has room makes ARREADY a
+       function of ARUSER in the same cycle.
+     - Protocol violation, timing
+     - A two-entry holding buffer per address channel with registered
+       READY. A request leaves it when its class has room and may pass an
+       older one of another class unless both carry the same ID.
+     - ``room_ready_registered`` (requests change between edges and READY
+       and room must not); a check in every test that READY and room change
+       only at clock edges; ``room_ignored`` (the stall of a requester that
+       ignores the room bits)

@@ -25,7 +25,10 @@ Requester              Drives AR, AW and W with random gaps, random IDs,
                        protection and QoS fields, which the slice must
                        ignore. RREADY and BREADY follow a programmable duty
                        cycle. W may be offered before its AW. Responses are
-                       matched to the oldest request of their ID.
+                       matched to the oldest request of their ID. By
+                       default it presents requests in the order they were
+                       sent and ignores the room outputs (see below for the
+                       interconnect mode).
 Memory controller      Answers fetches out of order after 20 to 200 cycles
                        (or a fixed latency), may interleave beats of
                        different IDs, and applies write-backs to the model's
@@ -39,6 +42,22 @@ Lookup trace monitor   Reads ``s3_*`` inside the DUT by hierarchical
 Watchdog               Fails the test when no R, B or APB transfer completes
                        for 20,000 cycles (``+WATCHDOG=N``).
 =====================  ======================================================
+
+In interconnect mode the requester behaves like an interconnect that
+honours ``s_axi_arroom`` and ``s_axi_awroom``. It keeps one queue per class
+and channel, and one time unit after each rising edge, once the room bits of
+the new cycle are out, it presents the next class in round-robin order whose
+room bit is high. A presented request is held until its handshake, as AXI
+requires, and W beats follow in AW order. The requester counts the trackers
+each class holds (from its accepted requests until their last R beat or
+their B) and, since no request then waits in the holding buffer, predicts
+every room bit of the next cycle from the quota rule of the specification.
+A bit that the rule clears must be low. A bit that it sets must be high
+unless READY is low, and while READY is low every bit must be low. The
+check pauses for three cycles after a quota write. Latency is measured
+from the first cycle a request's VALID is seen by the slice, so a stall at
+ARREADY counts and time spent in the class queue does not. The tests print
+the class-queue time separately.
 
 In exact mode one requester waits for each response before it sends the
 next request. Every completed lookup of a read or write (trace kind other
@@ -66,6 +85,9 @@ Checks made on every cycle, in every test:
 * A stalled R or B keeps its payload, and RLAST marks exactly the last beat.
 * No W beat is accepted before its AW, and no B comes before the last W beat.
 * PREADY is high in every access phase.
+* ARREADY, AWREADY and the room bits change only at a rising edge. In
+  interconnect mode the requests change one time unit after the edge, so a
+  path from a request to READY or room shows up as a change off the edge.
 * Downstream, every fetch and write-back has the form given in the Interface
   specification (length 1, size 5, INCR, cache 0b0011, a line of this slice),
   RREADY and BREADY are high whenever the memory offers data or a response,
@@ -158,6 +180,16 @@ Plusarg            Meaning
 ``+MASKS``         0 keeps every way mask at its reset value
 ``+BP``            RREADY and BREADY duty cycle in percent (default 60)
 ``+ERR_PCT``       Percentage of bursts and slice mismatches (default 2)
+``+ROOM``          1 selects the interconnect mode of the requester
+``+RDMAX``         RD_QUOTA MAX of the classes used (RESERVE 1)
+``+WRMAX``         WR_QUOTA MAX of the classes used (RESERVE 1)
+``+POLICY``        Replacement policy of the isolation and policy tests
+``+SMAX``          MSHR_QUOTA MAX of the isolation streamer (default 16)
+``+WRITES``        1 makes the isolation streamer send full-line writes
+``+PGAP_MIN``      Fewest cycles between protected reads (default 2)
+``+PGAP_MAX``      Most cycles between protected reads (default 4)
+``+PREADS``        Protected reads per phase (default 2000)
+``+ROUNDS``        Rounds of a directed test
 ``+SEED``          Random seed
 ``+WATCHDOG``      Watchdog limit in cycles
 ``+VERBOSE``       Log every request, response, lookup and memory transfer
@@ -188,8 +220,14 @@ Design review row 1 (single-ID stream,       random_multi.single_id,
 small quota, full write-back buffer)         random_multi.tight_quota
 Design review rows 2 and 3 (back-to-back     random_multi.hot_lines
 partial writes to one line and one bank)
-Design review row 8 (refused quota writes,   regs, random_multi.tight_quota
-a held class released)
+Design review row 8 (refused quota writes,   regs, regs_limits,
+a held class released)                       replay_class_held,
+                                             random_multi.tight_quota
+Design review rows 9, 12, 13 and 16          wbb_copy_poll, wbb_clean_cap1,
+                                             replay_release_park,
+                                             room_ready_registered
+Second review case 5 (hits beside a class    room_hits_beside_misses,
+that fills the trackers)                     room_tracker_quota
 ===========================================  =================================
 
 Further tests
@@ -214,12 +252,19 @@ repl_loop                         DRRIP, a loop over 1.5 times a class's
 repl_scan.*                       SRRIP and DRRIP, a working set of half the
                                   capacity interleaved with a scan of four
                                   times it; working-set hits must reach 85 %
-isolation.*                       A streaming class at its MSHR share (or a
-                                  full-line write streamer) against another
-                                  class's hits: p99 latency at most 16 cycles
-                                  and equal hit counts. The ``_light``
-                                  variants offer one protected read every
-                                  three cycles, the others one every 1.5
+isolation.*                       A streaming class at its MSHR maximum (16,
+                                  or 30 in ``_max30``) or a full-line write
+                                  streamer (``_writes``), unthrottled in
+                                  interconnect mode, against another class's
+                                  read hits, which that class presents
+                                  through its room bit with a read tracker
+                                  reserve of 8. The p99 latency from ARVALID
+                                  to R must be at most 16 cycles and the hit
+                                  count must equal the one measured alone,
+                                  and the streamer must reach its MSHR
+                                  maximum. The ``_light`` variants offer the
+                                  load of the Performance section (gaps of 2
+                                  to 4 cycles), the others gaps of 0 to 3
 rv1_single_id_quota               Design review row 1, exactly
 rv2_partial_burst                 Design review row 2: partial writes one to
                                   three cycles apart, and an eviction right
@@ -244,6 +289,79 @@ counters_random                   The counter registers against the
 reset_mid_maint                   Reset during a range command and during a
                                   state reset, then an access in the first
                                   cycle the ports accept
+================================  ============================================
+
+The tests of class room, the replay queue and the write-back buffer copy
+extend the maintenance tests in the same way. The bounds they use come from
+the specification: a request presented with its room bit high is accepted
+in that cycle, the interconnect model can cost one more cycle of
+round-robin, and hit latency is held to the 16 cycles of the isolation
+target.
+
+================================  ============================================
+Test                              What it checks
+================================  ============================================
+regs_limits                       Reset values of WB_CAP, WB_MAINT, RD_QUOTA,
+                                  WR_QUOTA and PDP_PD, PDP_PD read-only, and
+                                  the refused writes of the buffer split and
+                                  of both tracker quotas (MAX zero or above
+                                  the tracker count, RESERVE above MAX,
+                                  reserve sums one above 63 or 31), each
+                                  leaving the register unchanged
+room_tracker_quota                Interconnect mode. A read quota of MAX 5
+                                  and a write quota of MAX 3 are reached
+                                  exactly and never passed, a lowered MAX
+                                  takes nothing away, a filler class holds
+                                  exactly the 58 trackers that a reserve of 6
+                                  leaves, and the reserved class is then
+                                  accepted one read a cycle
+room_hits_beside_misses           Second review case 5: a class at MSHR
+                                  maximum 8 keeps at least 40 reads in
+                                  flight, and another class's 300 hits are
+                                  accepted within one cycle of round-robin,
+                                  all hit, with p99 latency at most 16 cycles
+room_ignored                      The example of the specification with a
+                                  requester that ignores the room bits: a
+                                  ninth read of a class at RD_QUOTA MAX 8, a
+                                  hit of another class that completes first,
+                                  a third request taken into the buffer and a
+                                  fourth held at ARREADY until a read of the
+                                  full class completes (at most 4 cycles
+                                  later)
+room_ready_registered             Design review row 16: with one class at its
+                                  tracker MAX, AR and AW requests of every
+                                  class appear and change between edges
+                                  (never at an edge), and READY and room must
+                                  hold their values through the cycle
+replay_hits_pass                  Hits of a class that waits for an MSHR (MAX
+                                  2, memory latency 600) complete before the
+                                  waiting miss, which completes exactly one
+                                  lookup
+replay_line_order                 Five requests of five classes wait for one
+                                  line behind an MSHR wait and complete their
+                                  lookups in acceptance order
+replay_class_held                 Design review row 8: a class at MSHR MAX 1
+                                  with four parked misses and two more held
+                                  back, while another class's hits and misses
+                                  complete in time; the held misses then
+                                  complete one by one in order
+replay_release_park               Design review row 13: buffer cap 1 and MSHR
+                                  MAX 1 with single-way masks and short
+                                  memory latencies, so parks and releases
+                                  meet; a watchdog of 3000 cycles catches a
+                                  lost wake-up
+wbb_copy_poll                     Design review row 9, exact mode: polls of an
+                                  evicted dirty line while memory holds its B
+                                  are predicted by the model and answered
+                                  without a fetch of the line
+wbb_clean_cap1                    Design review row 12: with WB_CAP and
+                                  WB_MAINT at 1, a cleaned line read back to
+                                  back, a second clean completes and a dirty
+                                  eviction of the reading class proceeds
+random_multi.room*                Random traffic on few sets and lines with
+                                  small tracker, MSHR and buffer quotas and
+                                  memory holding B, in interconnect mode and
+                                  with the room bits ignored
 ================================  ============================================
 
 Not covered here
