@@ -63,8 +63,10 @@ Each fails for that reason.
   missing class holds the trackers (second review case 5)
 * ``room_ignored``: the fourth request is accepted about 490 cycles before
   any read of the full class completes
-* ``room_ready_registered``: tracker quota writes refused and room high for
-  the class at its limit; READY itself held steady through every cycle
+* ``room_ready_registered``: tracker quota writes refused, room high for
+  the class at its limit, and READY high after two more requests of that
+  class, which should fill the holding buffers. READY and room held steady
+  through every cycle of changing requests.
 * ``replay_hits_pass``: hits of a class waiting for an MSHR are answered
   only after the waiting miss, about 600 cycles after ARVALID
 * ``replay_line_order``: requests waiting for one line complete their

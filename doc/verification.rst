@@ -210,8 +210,9 @@ A line in at most one way and one MSHR, no   lru_exact (exact victims),
 pending victim, no allocation outside the    random_multi (scoreboard)
 mask
 Zero way mask                                lru_exact, random_multi.bstall
-Read of a dirty line in the write-back       random_multi.bstall,
-buffer while memory stalls                   random_multi.single_id
+Read of a dirty line in the write-back       wbb_copy_poll, corner_wbb_read,
+buffer while memory stalls                   random_multi.bstall,
+                                             random_multi.single_id
 Reset with all MSHRs busy, reset in          reset_mid
 mid-traffic, access right after reset
 Errors and interrupts                        errors
@@ -332,7 +333,10 @@ room_ready_registered             Design review row 16: with one class at its
                                   tracker MAX, AR and AW requests of every
                                   class appear and change between edges
                                   (never at an edge), and READY and room must
-                                  hold their values through the cycle
+                                  hold their values through the cycle. Then
+                                  two more requests of that class fill each
+                                  holding buffer, READY must be low, and the
+                                  same changes must leave it low
 replay_hits_pass                  Hits of a class that waits for an MSHR (MAX
                                   2, memory latency 600) complete before the
                                   waiting miss, which completes exactly one

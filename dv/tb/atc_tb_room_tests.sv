@@ -702,6 +702,7 @@ package atc_tb_room_pkg;
     task test_room_ready_registered();
       int held;
       atc_req reqs[$];
+      atc_req buffered[$];
       int cycles = arg("OPS", 300);
       begin_room_test(ROOM_INTERCONNECT);
       held = $urandom_range(15);
@@ -729,13 +730,46 @@ package atc_tb_room_pkg;
       env.vif.s_axi_awvalid = 0;
       env.requester.manual_ar = 0;
       env.requester.manual_aw = 0;
+
+      // Two more requests of the held class fill each holding buffer, and
+      // READY must stay low whatever is presented
+      env.requester.room_mode = ROOM_IGNORE;
+      for (int i = 0; i < 2; i++) begin
+        buffered.push_back(post_read(random_id(), lone_line(), held));
+        buffered.push_back(post_write(random_id(), lone_line(), held, random_line(),
+                                      partial_strobe()));
+      end
+      for (int i = 0; i < 100 && in_flight(buffered) != 0 && !(buffered[0].accepted &&
+                                                                buffered[1].accepted &&
+                                                                buffered[2].accepted &&
+                                                                buffered[3].accepted); i++)
+        env.wait_cycles(1);
+      env.wait_cycles(2);
+      foreach (buffered[i])
+        if (!buffered[i].accepted)
+          env.error($sformatf("%s not taken into a holding buffer", buffered[i].describe()));
+      if (env.vif.s_axi_arready !== 1'b0 || env.vif.s_axi_awready !== 1'b0)
+        env.error($sformatf("ARREADY %b AWREADY %b with both holding buffers full",
+                            env.vif.s_axi_arready, env.vif.s_axi_awready));
+      env.requester.manual_ar = 1;
+      env.requester.manual_aw = 1;
+      for (int i = 0; i < cycles / 2; i++) begin
+        wiggle_cycle(0, $urandom_range(15));
+        wiggle_cycle(1, $urandom_range(15));
+      end
+      @(negedge env.vif.clk);
+      env.vif.s_axi_arvalid = 0;
+      env.vif.s_axi_awvalid = 0;
+      env.requester.manual_ar = 0;
+      env.requester.manual_aw = 0;
+      foreach (buffered[i]) reqs.push_back(buffered[i]);
       env.memory.fixed_latency = 0;
       env.memory.min_latency = 20;
       env.progress();
       wait_all(reqs);
       foreach (reqs[i]) completed_okay(reqs[i], "request of the held class");
       env.note($sformatf("%0d cycles of changing requests, %0d READY or room changes off the edge",
-                         2 * cycles, env.ready_glitches));
+                         3 * cycles, env.ready_glitches));
       finish_idle();
     endtask
 
