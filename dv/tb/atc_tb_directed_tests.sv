@@ -860,9 +860,10 @@ package atc_tb_directed_pkg;
           env.wait_cycles($urandom_range(25, 5));
         end
         after = shadow.get_line(line[47:6]);
-        while (env.cycle < wb_accept_cycle[line] + stall && (in_flight_of(polls) != 0 ||
-                                                             !late_write.done))
-          env.wait_cycles(1);
+        while (env.cycle < wb_accept_cycle[line] + stall && (in_flight_of(
+            polls
+        ) != 0 || !late_write.done))
+        env.wait_cycles(1);
 
         foreach (polls[i])
         if (!polls[i].done)
@@ -874,11 +875,15 @@ package atc_tb_directed_pkg;
                     stall
                     ));
         if (!late_write.done)
-          env.error($sformatf("round %0d: write to %010h still waits %0d cycles after its write-back",
-                              round, line[47:9], stall));
+          env.error($sformatf(
+                    "round %0d: write to %010h still waits %0d cycles after its write-back",
+                    round,
+                    line[47:9],
+                    stall
+                    ));
         if (env.memory.fetch_count.exists(line) && env.memory.fetch_count[line] != fetches)
-          env.error($sformatf("round %0d: %010h fetched while its write-back had no B", round,
-                              line[47:9]));
+          env.error($sformatf(
+                    "round %0d: %010h fetched while its write-back had no B", round, line[47:9]));
         if (env.memory.wb_outstanding == 0)
           env.error($sformatf("round %0d: no write-back open during the polls", round));
 
@@ -888,7 +893,7 @@ package atc_tb_directed_pkg;
         env.wait_done(late_write);
         env.wait_done(evictor);
         foreach (polls[i])
-          expect_bytes(polls[i], prior, after, $sformatf("round %0d poll %0d", round, i));
+        expect_bytes(polls[i], prior, after, $sformatf("round %0d poll %0d", round, i));
         completed_okay(late_write, "write to the buffered line");
         expect_line(evictor, other, "evicting read");
         req = post_read(random_id(), line, poller);
@@ -1188,8 +1193,9 @@ package atc_tb_directed_pkg;
           env.error($sformatf("round %0d: zero-mask write behind a copying read missed", round));
         if (variant == 1 && (reads_seen.size() == 0 || reads_seen[0].kind != LOOKUP_ALLOCATE ||
                              reads_seen[0].cycle >= first_b))
-          env.error($sformatf("round %0d: read of a dirty buffered line was not a copying miss before B",
-                              round));
+          env.error(
+              $sformatf(
+              "round %0d: read of a dirty buffered line was not a copying miss before B", round));
         if (variant != 1 && reads_seen.size() != 0 && reads_seen[0].cycle <= first_b)
           env.error($sformatf(
                     "round %0d: read of a buffered line completed its lookup in cycle %0d, B in %0d",

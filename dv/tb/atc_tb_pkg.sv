@@ -82,8 +82,8 @@ package atc_tb_pkg;
     bit     [  7:0] len;
     bit     [  2:0] size;
     bit     [  1:0] burst;
-    bit     [511:0] wdata        [$];
-    bit     [ 63:0] wstrb        [$];
+    bit     [511:0] wdata         [$];
+    bit     [ 63:0] wstrb         [$];
 
     bit             aw_done;
     int             w_sent;
@@ -95,8 +95,8 @@ package atc_tb_pkg;
     bit             done;
     bit             abandoned;
     longint         done_cycle;
-    bit     [511:0] rdata        [$];
-    bit     [  1:0] resp         [$];
+    bit     [511:0] rdata         [$];
+    bit     [  1:0] resp          [$];
 
     function new(bit is_write, bit [7:0] id, bit [47:0] addr, bit [3:0] cls, bit [7:0] len = 0);
       this.is_write = is_write;
@@ -169,13 +169,13 @@ package atc_tb_pkg;
     int                        bready_rate;
     bit                        w_before_aw;
 
-    atc_req                    ar_queue       [  $];
-    atc_req                    aw_queue       [  $];
-    atc_req                    w_queue        [  $];
+    atc_req                    ar_queue         [  $];
+    atc_req                    aw_queue         [  $];
+    atc_req                    w_queue          [  $];
     atc_req                    ar_current;
     atc_req                    aw_current;
-    atc_req                    read_pending   [256] [$];
-    atc_req                    write_pending  [256] [$];
+    atc_req                    read_pending     [256] [$];
+    atc_req                    write_pending    [256] [$];
     int                        outstanding;
 
     bit                        r_stalled;
@@ -194,27 +194,27 @@ package atc_tb_pkg;
     int                        room_mode;
     bit                        manual_ar;
     bit                        manual_aw;
-    atc_req                    ar_class_queue [ 16] [$];
-    atc_req                    aw_class_queue [ 16] [$];
+    atc_req                    ar_class_queue   [ 16] [$];
+    atc_req                    aw_class_queue   [ 16] [$];
     int                        ar_turn;
     int                        aw_turn;
 
     // Trackers held per class, and the room that follows from them
-    int                        rd_held        [ 16];
-    int                        wr_held        [ 16];
-    int                        rd_held_peak   [ 16];
-    int                        wr_held_peak   [ 16];
-    int                        rd_max         [ 16];
-    int                        rd_reserve     [ 16];
-    int                        wr_max         [ 16];
-    int                        wr_reserve     [ 16];
+    int                        rd_held          [ 16];
+    int                        wr_held          [ 16];
+    int                        rd_held_peak     [ 16];
+    int                        wr_held_peak     [ 16];
+    int                        rd_max           [ 16];
+    int                        rd_reserve       [ 16];
+    int                        wr_max           [ 16];
+    int                        wr_reserve       [ 16];
     bit                        room_check;
     bit                        room_known;
     longint                    room_check_from;
     bit                [ 15:0] ar_room_expected;
     bit                [ 15:0] aw_room_expected;
     longint                    room_mismatches;
-    longint                    room_low_cycles[16];
+    longint                    room_low_cycles  [ 16];
 
     function new(virtual atc_slc_if vif, atc_env env);
       this.vif = vif;
@@ -609,18 +609,18 @@ package atc_tb_pkg;
       else if (seen != 0) wrong |= seen;
       if (wrong == 0) return;
       for (int c = 0; c < 16; c++)
-        if (wrong[c]) begin
-          room_error($sformatf(
-                     "%s[%0d] is %0d with READY %0d, expected %0d (class holds %0d trackers)",
-                     name,
-                     c,
-                     seen[c],
-                     ready,
-                     expected[c],
-                     held[c]
-                     ));
-          break;
-        end
+      if (wrong[c]) begin
+        room_error($sformatf(
+                   "%s[%0d] is %0d with READY %0d, expected %0d (class holds %0d trackers)",
+                   name,
+                   c,
+                   seen[c],
+                   ready,
+                   expected[c],
+                   held[c]
+                   ));
+        break;
+      end
     endfunction
 
     // The first mismatches are reported, the rest counted

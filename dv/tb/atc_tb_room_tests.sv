@@ -93,7 +93,7 @@ package atc_tb_room_pkg;
     function int first_done(atc_req reqs[$]);
       longint best = -1;
       foreach (reqs[i])
-        if (reqs[i].done && (best < 0 || reqs[i].done_cycle < best)) best = reqs[i].done_cycle;
+      if (reqs[i].done && (best < 0 || reqs[i].done_cycle < best)) best = reqs[i].done_cycle;
       return int'(best);
     endfunction
 
@@ -166,7 +166,9 @@ package atc_tb_room_pkg;
       int count = 0;
       stream_running = 1;
       while (!stream_stop) begin
-        while (env.requester.queued(cls, writes) < depth) begin
+        while (env.requester.queued(
+            cls, writes
+        ) < depth) begin
           bit [47:0] line = line_addr(count % sets, policy.fresh_tag());
           atc_req req;
           if (writes) req = make_write(8'(128 + $urandom_range(127)), line, cls, random_line(), '1);
@@ -257,7 +259,7 @@ package atc_tb_room_pkg;
 
       // One stimulus for both phases, IDs apart from the streamer's
       for (int i = 0; i < reads; i++) begin
-        addrs.push_back(any_offset(lines[$urandom_range(lines.size() - 1)]));
+        addrs.push_back(any_offset(lines[$urandom_range(lines.size()-1)]));
         ids.push_back(8'($urandom_range(63)));
         gaps.push_back($urandom_range(gap_max, gap_min));
       end
@@ -313,19 +315,32 @@ package atc_tb_room_pkg;
       // Below its reserve the protected class always has room, so it may
       // lose only a round-robin turn before ARVALID
       if (max_of(loaded_waits) > ARBITRATION_SLACK)
-        env.error($sformatf("protected reads waited up to %0d cycles before ARVALID, limit %0d",
-                            max_of(loaded_waits), ARBITRATION_SLACK));
+        env.error($sformatf(
+                  "protected reads waited up to %0d cycles before ARVALID, limit %0d",
+                  max_of(
+                      loaded_waits
+                  ),
+                  ARBITRATION_SLACK
+                  ));
       if (loaded_hits != alone_hits)
         env.error($sformatf("%0d hits with the streamer, %0d alone", loaded_hits, alone_hits));
       if (percentile(alone, 99) > ISOLATION_P99_LIMIT)
-        env.error($sformatf("p99 latency %0d cycles alone, limit %0d", percentile(alone, 99),
-                            ISOLATION_P99_LIMIT));
+        env.error(
+            $sformatf(
+            "p99 latency %0d cycles alone, limit %0d", percentile(alone, 99), ISOLATION_P99_LIMIT));
       if (percentile(loaded, 99) > ISOLATION_P99_LIMIT)
-        env.error($sformatf("p99 latency %0d cycles with the streamer, limit %0d",
-                            percentile(loaded, 99), ISOLATION_P99_LIMIT));
+        env.error($sformatf(
+                  "p99 latency %0d cycles with the streamer, limit %0d",
+                  percentile(
+                      loaded, 99
+                  ),
+                  ISOLATION_P99_LIMIT
+                  ));
       if (!writes && stream_fetch_peak != streamer_max)
-        env.error($sformatf("streamer reached %0d fetches, its MSHR maximum is %0d",
-                            stream_fetch_peak, streamer_max));
+        env.error(
+            $sformatf(
+            "streamer reached %0d fetches, its MSHR maximum is %0d", stream_fetch_peak, streamer_max
+            ));
       if (writes && stream_write_peak < 16)
         env.error($sformatf("write streamer reached %0d writes in flight", stream_write_peak));
       if (streamer_lookups < 100)
@@ -375,7 +390,7 @@ package atc_tb_room_pkg;
       expect_accepted(REG_WB_MAINT, 2, "WB_MAINT 2 with WB_CAP 7");
 
       // Read tracker quotas; the other fifteen reserves add up to 15
-      first = $urandom_range(15);
+      first  = $urandom_range(15);
       second = (first + $urandom_range(15, 1)) % 16;
       quota_rules(REG_RD_QUOTA, "RD_QUOTA", first, second, READ_TRACKERS);
       quota_rules(REG_WR_QUOTA, "WR_QUOTA", first, second, WRITE_TRACKERS);
@@ -392,25 +407,20 @@ package atc_tb_room_pkg;
       expect_refused(first_addr, 32'h0001, {name, " MAX 0 with RESERVE 1"});
       expect_refused(first_addr, (32'(trackers + 1) << 8) | 32'h1, {name, " MAX above the trackers"
                      });
-      expect_refused(first_addr, (32'(2 * trackers - 1) << 8) | 32'h1, {name,
-                                                                         " MAX far above the trackers"
-                                                                         });
+      expect_refused(first_addr, (32'(2 * trackers - 1) << 8) | 32'h1, {
+                     name, " MAX far above the trackers"});
       expect_refused(first_addr, 32'h0405, {name, " RESERVE above MAX"});
       expect_accepted(first_addr, 32'h0404, {name, " RESERVE equal to MAX"});
-      expect_refused(first_addr, (32'(trackers) << 8) | 32'(trackers), {name,
-                                                                          " reserve sum above the limit"
-                                                                          });
-      expect_accepted(first_addr, (32'(trackers) << 8) | 32'(limit - 15), {name,
-                                                                             " reserve sum at the limit"
-                                                                             });
-      expect_refused(first_addr, (32'(trackers) << 8) | 32'(limit - 14), {name,
-                                                                            " reserve sum one above"
-                                                                            });
+      expect_refused(first_addr, (32'(trackers) << 8) | 32'(trackers), {
+                     name, " reserve sum above the limit"});
+      expect_accepted(first_addr, (32'(trackers) << 8) | 32'(limit - 15), {
+                      name, " reserve sum at the limit"});
+      expect_refused(first_addr, (32'(trackers) << 8) | 32'(limit - 14), {
+                     name, " reserve sum one above"});
       expect_refused(second_addr, (32'(trackers) << 8) | 32'h2, {name, " reserve sum one above"});
       expect_accepted(second_addr, 32'(trackers) << 8, {name, " RESERVE 0"});
-      expect_accepted(first_addr, (32'(trackers) << 8) | 32'(limit - 14), {name,
-                                                                             " reserve sum at the limit"
-                                                                             });
+      expect_accepted(first_addr, (32'(trackers) << 8) | 32'(limit - 14), {
+                      name, " reserve sum at the limit"});
       expect_accepted(first_addr, reset_value, {name, " back to reset"});
       expect_accepted(second_addr, reset_value, {name, " back to reset"});
     endtask
@@ -439,23 +449,32 @@ package atc_tb_room_pkg;
       env.wait_cycles(4);
       for (int i = 0; i < 12; i++) reqs.push_back(post_read(random_id(), lone_line(), reader));
       for (int i = 0; i < 8; i++)
-        writes.push_back(post_write(random_id(), lone_line(), writer, random_line(),
-                                    partial_strobe()));
+        writes.push_back(post_write(
+                         random_id(), lone_line(), writer, random_line(), partial_strobe()));
       env.wait_cycles(200);
       if (env.requester.rd_held[reader] != 5)
-        env.error($sformatf("class %0d holds %0d read trackers at RD_QUOTA MAX 5", reader,
-                            env.requester.rd_held[reader]));
+        env.error($sformatf(
+                  "class %0d holds %0d read trackers at RD_QUOTA MAX 5",
+                  reader,
+                  env.requester.rd_held[reader]
+                  ));
       if (env.requester.wr_held[writer] != 3)
-        env.error($sformatf("class %0d holds %0d write trackers at WR_QUOTA MAX 3", writer,
-                            env.requester.wr_held[writer]));
+        env.error($sformatf(
+                  "class %0d holds %0d write trackers at WR_QUOTA MAX 3",
+                  writer,
+                  env.requester.wr_held[writer]
+                  ));
 
       // A lowered MAX takes nothing away; no new tracker until below it
       env.set_rd_quota(reader, 2, 0);
       wait_all(reqs);
       wait_all(writes);
       if (env.requester.rd_held_peak[reader] != 5 || env.requester.wr_held_peak[writer] != 3)
-        env.error($sformatf("tracker peaks %0d and %0d, quota MAX 5 and 3",
-                            env.requester.rd_held_peak[reader], env.requester.wr_held_peak[writer]));
+        env.error($sformatf(
+                  "tracker peaks %0d and %0d, quota MAX 5 and 3",
+                  env.requester.rd_held_peak[reader],
+                  env.requester.wr_held_peak[writer]
+                  ));
       foreach (reqs[i]) completed_okay(reqs[i], "read under RD_QUOTA");
       foreach (writes[i]) completed_okay(writes[i], "write under WR_QUOTA");
       env.set_rd_quota(reader, RD_MAX_RESET, 1);
@@ -472,8 +491,11 @@ package atc_tb_room_pkg;
       env.wait_cycles(300);
       expected_peak = READ_TRACKERS - 6;
       if (env.requester.rd_held[filler] != expected_peak)
-        env.error($sformatf("filler holds %0d read trackers, expected %0d with a reserve of 6",
-                            env.requester.rd_held[filler], expected_peak));
+        env.error($sformatf(
+                  "filler holds %0d read trackers, expected %0d with a reserve of 6",
+                  env.requester.rd_held[filler],
+                  expected_peak
+                  ));
 
       // The reserve is taken at once even with the rest full, one read a cycle
       for (int i = 0; i < 6; i++) later.push_back(post_read(random_id(), lone_line(), holder));
@@ -481,13 +503,19 @@ package atc_tb_room_pkg;
       foreach (later[i])
         if (!later[i].accepted ||
             later[i].accept_cycle - later[i].create_cycle > PRESENT_DELAY + ARBITRATION_SLACK + i)
-          env.error($sformatf("reserved read %0d of class %0d accepted %0d cycles after it was sent",
-                              i, holder, later[i].accept_cycle - later[i].create_cycle));
+          env.error($sformatf(
+                    "reserved read %0d of class %0d accepted %0d cycles after it was sent",
+                    i,
+                    holder,
+                    later[i].accept_cycle - later[i].create_cycle
+                    ));
       if (env.requester.rd_held[holder] != 6)
-        env.error($sformatf("class %0d holds %0d of its 6 reserved trackers", holder,
-                            env.requester.rd_held[holder]));
+        env.error(
+            $sformatf(
+            "class %0d holds %0d of its 6 reserved trackers", holder, env.requester.rd_held[holder]
+            ));
       env.memory.fixed_latency = 0;
-      env.memory.min_latency = 20;
+      env.memory.min_latency   = 20;
       wait_all(reqs);
       wait_all(later);
       foreach (reqs[i]) completed_okay(reqs[i], "filler read");
@@ -533,7 +561,7 @@ package atc_tb_room_pkg;
 
       hits_before = env.trace_hit[hitter];
       for (int i = 0; i < reads; i++) begin
-        req = make_read(random_id(), any_offset(lines[$urandom_range(lines.size() - 1)]), hitter);
+        req = make_read(random_id(), any_offset(lines[$urandom_range(lines.size()-1)]), hitter);
         env.send(req);
         env.wait_done(req);
         completed_okay(req, "hit beside the misses");
@@ -550,25 +578,37 @@ package atc_tb_room_pkg;
                env.requester.rd_held_peak[misser],
                stream_fetch_peak,
                hitter,
-               max_of(accept_delays),
-               percentile(latencies, 99),
-               max_of(latencies)
+               max_of(
+                   accept_delays
+               ),
+               percentile(
+                   latencies, 99
+               ),
+               max_of(
+                   latencies
+               )
                ));
       if (env.requester.rd_held_peak[misser] < 40)
-        env.error($sformatf("missing class held only %0d read trackers",
-                            env.requester.rd_held_peak[misser]));
+        env.error($sformatf(
+                  "missing class held only %0d read trackers", env.requester.rd_held_peak[misser]));
       if (stream_fetch_peak != 8)
         env.error($sformatf("missing class reached %0d fetches at MSHR MAX 8", stream_fetch_peak));
       if (env.trace_hit[hitter] - hits_before != reads)
         env.error($sformatf("%0d of %0d reads hit", env.trace_hit[hitter] - hits_before, reads));
       if (max_of(accept_delays) > ARBITRATION_SLACK)
-        env.error($sformatf("a hit waited %0d cycles for acceptance, limit %0d",
-                            max_of(accept_delays), ARBITRATION_SLACK));
+        env.error($sformatf(
+                  "a hit waited %0d cycles for acceptance, limit %0d",
+                  max_of(
+                      accept_delays
+                  ),
+                  ARBITRATION_SLACK
+                  ));
       if (percentile(latencies, 99) > ISOLATION_P99_LIMIT)
-        env.error($sformatf("hit latency p99 %0d, limit %0d", percentile(latencies, 99),
-                            ISOLATION_P99_LIMIT));
+        env.error($sformatf(
+                  "hit latency p99 %0d, limit %0d", percentile(latencies, 99), ISOLATION_P99_LIMIT
+                  ));
       env.memory.fixed_latency = 0;
-      env.memory.min_latency = 20;
+      env.memory.min_latency   = 20;
       finish_idle();
     endtask
 
@@ -596,20 +636,20 @@ package atc_tb_room_pkg;
         req = post_read(random_id(), hot, fast);
         env.wait_done(req);
         env.memory.fixed_latency = 1;
-        env.memory.min_latency = 500;
+        env.memory.min_latency   = 500;
         first.delete();
         for (int i = 0; i < 8; i++) first.push_back(post_read(random_id(), lone_line(), slow));
         for (int i = 0; i < 200 && env.requester.rd_held[slow] < 8; i++) env.wait_cycles(1);
         env.wait_cycles(20);
 
         // Ninth read of the full class, a hit of another class, then two more
-        ninth = post_read(random_id(), lone_line(), slow);
+        ninth  = post_read(random_id(), lone_line(), slow);
         passer = post_read(random_id(), hot, fast);
-        third = post_read(random_id(), lone_line(), slow);
+        third  = post_read(random_id(), lone_line(), slow);
         fourth = post_read(random_id(), hot, fast);
         wait_all(first);
         env.memory.fixed_latency = 0;
-        env.memory.min_latency = 20;
+        env.memory.min_latency   = 20;
         env.wait_done(ninth);
         env.wait_done(third);
         env.wait_done(fourth);
@@ -617,11 +657,17 @@ package atc_tb_room_pkg;
         release_cycle = first_done(first);
 
         if (!ninth.accepted || ninth.accept_cycle != ninth.present_cycle)
-          env.error($sformatf("round %0d: ninth read waited %0d cycles at ARREADY", round,
-                              ninth.accept_cycle - ninth.present_cycle));
+          env.error($sformatf(
+                    "round %0d: ninth read waited %0d cycles at ARREADY",
+                    round,
+                    ninth.accept_cycle - ninth.present_cycle
+                    ));
         if (passer.accept_cycle != passer.present_cycle)
-          env.error($sformatf("round %0d: hit behind it waited %0d cycles at ARREADY", round,
-                              passer.accept_cycle - passer.present_cycle));
+          env.error($sformatf(
+                    "round %0d: hit behind it waited %0d cycles at ARREADY",
+                    round,
+                    passer.accept_cycle - passer.present_cycle
+                    ));
         if (passer.done_cycle >= release_cycle)
           env.error($sformatf(
                     "round %0d: hit behind the full class answered in cycle %0d, after the first read of that class (%0d)",
@@ -630,8 +676,11 @@ package atc_tb_room_pkg;
                     release_cycle
                     ));
         if (third.accept_cycle != third.present_cycle)
-          env.error($sformatf("round %0d: third request waited %0d cycles with a free buffer entry",
-                              round, third.accept_cycle - third.present_cycle));
+          env.error($sformatf(
+                    "round %0d: third request waited %0d cycles with a free buffer entry",
+                    round,
+                    third.accept_cycle - third.present_cycle
+                    ));
         if (fourth.accept_cycle <= release_cycle)
           env.error($sformatf(
                     "round %0d: fourth request accepted in cycle %0d with the buffer full, first release in %0d",
@@ -672,7 +721,7 @@ package atc_tb_room_pkg;
       #2;
       for (int k = 0; k < 4; k++) begin
         ready_seen[k] = is_write ? env.vif.s_axi_awready : env.vif.s_axi_arready;
-        room_seen[k] = is_write ? env.vif.s_axi_awroom : env.vif.s_axi_arroom;
+        room_seen[k]  = is_write ? env.vif.s_axi_awroom : env.vif.s_axi_arroom;
         if (k == 3) break;
         if (is_write) begin
           env.vif.s_axi_awvalid = k < 2;
@@ -712,8 +761,11 @@ package atc_tb_room_pkg;
       env.set_wr_quota(held, 1, 1);
       for (int i = 0; i < 2; i++) reqs.push_back(post_read(random_id(), lone_line(), held));
       reqs.push_back(post_write(random_id(), lone_line(), held, random_line(), partial_strobe()));
-      for (int i = 0; i < 200 && (env.requester.rd_held[held] < 2 || env.requester.wr_held[held] < 1);
-           i++)
+      for (
+          int i = 0;
+          i < 200 && (env.requester.rd_held[held] < 2 || env.requester.wr_held[held] < 1);
+          i++
+      )
         env.wait_cycles(1);
       if (env.requester.rd_held[held] != 2 || env.requester.wr_held[held] != 1)
         env.error("the held class did not reach its tracker MAX");
@@ -726,8 +778,8 @@ package atc_tb_room_pkg;
         wiggle_cycle(1, held);
       end
       @(negedge env.vif.clk);
-      env.vif.s_axi_arvalid = 0;
-      env.vif.s_axi_awvalid = 0;
+      env.vif.s_axi_arvalid   = 0;
+      env.vif.s_axi_awvalid   = 0;
       env.requester.manual_ar = 0;
       env.requester.manual_aw = 0;
 
@@ -736,21 +788,28 @@ package atc_tb_room_pkg;
       env.requester.room_mode = ROOM_IGNORE;
       for (int i = 0; i < 2; i++) begin
         buffered.push_back(post_read(random_id(), lone_line(), held));
-        buffered.push_back(post_write(random_id(), lone_line(), held, random_line(),
-                                      partial_strobe()));
+        buffered.push_back(post_write(
+                           random_id(), lone_line(), held, random_line(), partial_strobe()));
       end
-      for (int i = 0; i < 100 && in_flight(buffered) != 0 && !(buffered[0].accepted &&
-                                                                buffered[1].accepted &&
-                                                                buffered[2].accepted &&
-                                                                buffered[3].accepted); i++)
+      for (
+          int i = 0;
+          i < 100 && in_flight(
+              buffered
+          ) != 0 && !(buffered[0].accepted && buffered[1].accepted && buffered[2].accepted &&
+                      buffered[3].accepted);
+          i++
+      )
         env.wait_cycles(1);
       env.wait_cycles(2);
       foreach (buffered[i])
         if (!buffered[i].accepted)
           env.error($sformatf("%s not taken into a holding buffer", buffered[i].describe()));
       if (env.vif.s_axi_arready !== 1'b0 || env.vif.s_axi_awready !== 1'b0)
-        env.error($sformatf("ARREADY %b AWREADY %b with both holding buffers full",
-                            env.vif.s_axi_arready, env.vif.s_axi_awready));
+        env.error($sformatf(
+                  "ARREADY %b AWREADY %b with both holding buffers full",
+                  env.vif.s_axi_arready,
+                  env.vif.s_axi_awready
+                  ));
       env.requester.manual_ar = 1;
       env.requester.manual_aw = 1;
       for (int i = 0; i < cycles / 2; i++) begin
@@ -758,18 +817,21 @@ package atc_tb_room_pkg;
         wiggle_cycle(1, $urandom_range(15));
       end
       @(negedge env.vif.clk);
-      env.vif.s_axi_arvalid = 0;
-      env.vif.s_axi_awvalid = 0;
+      env.vif.s_axi_arvalid   = 0;
+      env.vif.s_axi_awvalid   = 0;
       env.requester.manual_ar = 0;
       env.requester.manual_aw = 0;
       foreach (buffered[i]) reqs.push_back(buffered[i]);
       env.memory.fixed_latency = 0;
-      env.memory.min_latency = 20;
+      env.memory.min_latency   = 20;
       env.progress();
       wait_all(reqs);
       foreach (reqs[i]) completed_okay(reqs[i], "request of the held class");
-      env.note($sformatf("%0d cycles of changing requests, %0d READY or room changes off the edge",
-                         3 * cycles, env.ready_glitches));
+      env.note($sformatf(
+               "%0d cycles of changing requests, %0d READY or room changes off the edge",
+               3 * cycles,
+               env.ready_glitches
+               ));
       finish_idle();
     endtask
 
@@ -797,7 +859,7 @@ package atc_tb_room_pkg;
           env.wait_done(req);
         end
         env.memory.fixed_latency = 1;
-        env.memory.min_latency = 600;
+        env.memory.min_latency   = 600;
         misses.delete();
         hits.delete();
         for (int i = 0; i < 2; i++) misses.push_back(post_read(random_id(), lone_line(), cls));
@@ -810,7 +872,7 @@ package atc_tb_room_pkg;
         end
         wait_all(hits);
         env.memory.fixed_latency = 0;
-        env.memory.min_latency = 20;
+        env.memory.min_latency   = 20;
         wait_all(misses);
         env.wait_done(waiter);
         foreach (hits[i]) begin
@@ -827,8 +889,14 @@ package atc_tb_room_pkg;
         end
         lookups_of(waiter.addr, TRACE_READ, waiter.accept_cycle, found);
         if (found.size() != 1 || found[0].kind != LOOKUP_ALLOCATE)
-          env.error($sformatf("round %0d: waiting miss completed %0d lookups, first %s", round,
-                              found.size(), found.size() != 0 ? kind_name(found[0].kind) : "none"));
+          env.error($sformatf(
+                    "round %0d: waiting miss completed %0d lookups, first %s",
+                    round,
+                    found.size(),
+                    found.size() != 0 ? kind_name(
+                        found[0].kind
+                    ) : "none"
+                    ));
         if (waits_of(waiter.addr, waiter.accept_cycle) == 0)
           env.error($sformatf("round %0d: the third miss never waited at MSHR MAX 2", round));
         completed_okay(waiter, "miss that waited for an MSHR");
@@ -870,40 +938,42 @@ package atc_tb_room_pkg;
 
         // The first request waits for its class's MSHR, the others for it
         for (int i = 0; i < 5; i++) begin
-          if (i % 2 == 1) reqs.push_back(post_write(ids[i], line, classes[i], random_line(),
-                                                    partial_strobe()));
+          if (i % 2 == 1)
+            reqs.push_back(post_write(ids[i], line, classes[i], random_line(), partial_strobe()));
           else reqs.push_back(post_read(ids[i], line, classes[i]));
           env.wait_cycles($urandom_range(6, 3));
         end
         env.wait_done(blocker);
         env.memory.fixed_latency = 0;
-        env.memory.min_latency = 20;
+        env.memory.min_latency   = 20;
         wait_all(reqs);
 
         found.delete();
         foreach (env.trace_log[k])
-          if (env.trace_log[k].cycle >= since && env.trace_log[k].laddr == line[47:9] &&
+        if (env.trace_log[k].cycle >= since && env.trace_log[k].laddr == line[47:9] &&
               env.trace_log[k].kind != LOOKUP_WAIT && env.trace_log[k].kind != LOOKUP_INSTALL &&
               (env.trace_log[k].op == TRACE_READ || env.trace_log[k].op == TRACE_WRITE))
-            found.push_back(env.trace_log[k]);
+          found.push_back(env.trace_log[k]);
         if (found.size() != 5) begin
-          env.error($sformatf("round %0d: %0d completed lookups of the line, expected 5", round,
-                              found.size()));
+          env.error($sformatf(
+                    "round %0d: %0d completed lookups of the line, expected 5", round, found.size()
+                    ));
         end else begin
           foreach (found[i])
-            if (found[i].cls != classes[i] || found[i].op != (i % 2))
-              env.error($sformatf(
-                        "round %0d: lookup %0d of the line was class %0d op %0d, expected class %0d op %0d",
-                        round,
-                        i,
-                        found[i].cls,
-                        found[i].op,
-                        classes[i],
-                        i % 2
-                        ));
+          if (found[i].cls != classes[i] || found[i].op != (i % 2))
+            env.error($sformatf(
+                      "round %0d: lookup %0d of the line was class %0d op %0d, expected class %0d op %0d",
+                      round,
+                      i,
+                      found[i].cls,
+                      found[i].op,
+                      classes[i],
+                      i % 2
+                      ));
           if (found[0].kind != LOOKUP_ALLOCATE)
-            env.error($sformatf("round %0d: first lookup of the line was %s", round,
-                                kind_name(found[0].kind)));
+            env.error($sformatf(
+                      "round %0d: first lookup of the line was %s", round, kind_name(found[0].kind)
+                      ));
         end
         foreach (reqs[i]) completed_okay(reqs[i], "request waiting for the line");
         env.reg_write(REG_MSHR_QUOTA + 12'(4 * classes[0]), 32'h1001);
@@ -961,8 +1031,13 @@ package atc_tb_room_pkg;
           int limit = i % 2 == 0 ? ISOLATION_P99_LIMIT : latency + 60;
           completed_okay(free_reqs[i], "request of the other class");
           if (free_reqs[i].latency() > limit)
-            env.error($sformatf("round %0d: %s took %0d cycles, limit %0d", round,
-                                free_reqs[i].describe(), free_reqs[i].latency(), limit));
+            env.error($sformatf(
+                      "round %0d: %s took %0d cycles, limit %0d",
+                      round,
+                      free_reqs[i].describe(),
+                      free_reqs[i].latency(),
+                      limit
+                      ));
         end
         if (first_done(held_reqs) >= 0 && in_flight(held_reqs) < 6)
           env.error($sformatf(
@@ -974,7 +1049,7 @@ package atc_tb_room_pkg;
                     ));
 
         env.memory.fixed_latency = 0;
-        env.memory.min_latency = 20;
+        env.memory.min_latency   = 20;
         wait_all(held_reqs);
         foreach (held_reqs[i]) completed_okay(held_reqs[i], "request of the held class");
 
@@ -985,8 +1060,8 @@ package atc_tb_room_pkg;
             env.error($sformatf("round %0d: miss %0d completed %0d lookups", round, i, found.size()
                       ));
           else if (i > 0 && held_reqs[i].done_cycle < held_reqs[i-1].done_cycle)
-            env.error($sformatf("round %0d: miss %0d answered before the older miss %0d", round, i,
-                                i - 1));
+            env.error($sformatf(
+                      "round %0d: miss %0d answered before the older miss %0d", round, i, i - 1));
         end
         env.reg_write(REG_MSHR_QUOTA + 12'(4 * held), 32'h1001);
       end
@@ -1032,11 +1107,13 @@ package atc_tb_room_pkg;
       // Writes make every victim dirty; four IDs keep several in flight
       for (int i = 0; i < ops; i++) begin
         int cls = classes[$urandom_range(1)];
-        bit [47:0] line = lines[$urandom_range(lines.size() - 1)];
+        bit [47:0] line = lines[$urandom_range(lines.size()-1)];
         bit [7:0] id = 8'($urandom_range(3));
         env.wait_outstanding_below(8);
         if ($urandom_range(99) < 60)
-          void'(post_write(id, line, cls, random_line(), $urandom_range(1) ? '1 : partial_strobe()));
+          void'(post_write(
+              id, line, cls, random_line(), $urandom_range(1) ? '1 : partial_strobe()
+          ));
         else void'(post_read(id, line, cls));
         if ($urandom_range(7) == 0) env.wait_cycles($urandom_range(5));
       end
@@ -1048,14 +1125,18 @@ package atc_tb_room_pkg;
             env.trace_log[k].op != TRACE_MAINT) begin
           parks++;
           foreach (b_cycles[j])
-            if (b_cycles[j] >= env.trace_log[k].cycle - 1 && b_cycles[j] <= env.trace_log[k].cycle + 1)
+          if (b_cycles[j] >= env.trace_log[k].cycle - 1 && b_cycles[j] <= env.trace_log[k].cycle + 1)
             begin
-              collisions++;
-              break;
-            end
+            collisions++;
+            break;
+          end
         end
-      env.note($sformatf("%0d parks, %0d within a cycle of a write-back B, %0d Bs", parks, collisions,
-                         b_cycles.size()));
+      env.note($sformatf(
+               "%0d parks, %0d within a cycle of a write-back B, %0d Bs",
+               parks,
+               collisions,
+               b_cycles.size()
+               ));
       if (collisions < 5) env.error($sformatf("only %0d parks met a buffer release", collisions));
       read_back_lines(lines, classes[0]);
       finish_idle();
@@ -1092,7 +1173,8 @@ package atc_tb_room_pkg;
         atc_req req;
         bit strb_full = $urandom_range(1);
 
-        exact_op(1, any_offset(line), single, random_line(), strb_full ? '1 : partial_strobe(), req);
+        exact_op(1, any_offset(line), single, random_line(), strb_full ? '1 : partial_strobe(),
+                 req);
         wait_memory_quiet();
         write_backs = wb_count.exists(line) ? wb_count[line] : 0;
         fetches_before = env.memory.fetch_count.exists(line) ? env.memory.fetch_count[line] : 0;
@@ -1100,7 +1182,7 @@ package atc_tb_room_pkg;
         env.memory.b_stall = 1;
         exact_op(0, any_offset(other), single, 0, 0, req);
         for (int i = 0; i < 500 && !(wb_count.exists(line) && wb_count[line] > write_backs); i++)
-          env.wait_cycles(1);
+        env.wait_cycles(1);
         if (!wb_count.exists(line) || wb_count[line] == write_backs) begin
           env.error($sformatf("round %0d: %010h was not written back", round, line[47:9]));
           env.memory.b_stall = 0;
@@ -1117,8 +1199,12 @@ package atc_tb_room_pkg;
           env.wait_cycles($urandom_range(3));
         end
         if (env.memory.fetch_count.exists(line) && env.memory.fetch_count[line] != fetches_before)
-          env.error($sformatf("round %0d: %010h fetched %0d times while its write-back had no B",
-                              round, line[47:9], env.memory.fetch_count[line] - fetches_before));
+          env.error($sformatf(
+                    "round %0d: %010h fetched %0d times while its write-back had no B",
+                    round,
+                    line[47:9],
+                    env.memory.fetch_count[line] - fetches_before
+                    ));
         if (!env.memory.b_stall || env.memory.wb_outstanding == 0)
           env.error($sformatf("round %0d: the write-back got its B during the polls", round));
         env.memory.b_stall = 0;
@@ -1226,11 +1312,12 @@ package atc_tb_room_pkg;
       stream_stop = 1;
       while (stream_running) env.wait_cycles(1);
       env.drain();
-      env.note($sformatf("%0d lookups of the reading class while streaming, %0d hits",
-                         env.trace_done[reader] - lookups_before,
-                         env.trace_hit[reader] - hits_before));
-      if (env.trace_done[reader] - lookups_before < 200)
-        env.error("too few back-to-back reads");
+      env.note($sformatf(
+               "%0d lookups of the reading class while streaming, %0d hits",
+               env.trace_done[reader] - lookups_before,
+               env.trace_hit[reader] - hits_before
+               ));
+      if (env.trace_done[reader] - lookups_before < 200) env.error("too few back-to-back reads");
       written.push_back(cleaned);
       written.push_back(copied);
       written.push_back(victim);

@@ -128,7 +128,7 @@ module tb_slc #(
   assign bus.s3_evict_laddr = dut.s3_evict_laddr;
   assign bus.s3_inst_resp = dut.s3_inst_resp;
 
-  atc_env   env;
+  atc_env env;
   atc_room_tests tests;
 
   initial begin
