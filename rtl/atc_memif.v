@@ -3,7 +3,8 @@
 // as ID, and their beats are passed back as they arrive, interleaved or not.
 // Write-backs become two-beat writes with the buffer entry as ID. W runs on
 // its own behind AW, reading the buffer RAM into a small skid queue so that
-// it never needs WREADY to decide a read. Every output is registered.
+// it never needs WREADY to decide a read. The buffer grants each beat read,
+// because copies into MSHRs share its read port. Every output is registered.
 
 module atc_memif (
     input wire       clk,
@@ -27,6 +28,7 @@ module atc_memif (
     input  wire [  3:0] wb_req_idx,
     input  wire [ 38:0] wb_req_laddr,
     output reg          wb_rd_en,
+    input  wire         wb_rd_ready,
     output reg  [  3:0] wb_rd_idx,
     output reg          wb_rd_beat,
     input  wire [255:0] wb_rd_data,
@@ -162,6 +164,7 @@ module atc_memif (
   reg queue_pop;
 
   // Buffer reads
+  reg rd_fire;
   reg rd_beat_sel_reg;
   reg rd_beat_sel_next;
   reg rd_pend_reg;
@@ -272,16 +275,17 @@ module atc_memif (
   end
 
   // Buffer reads for W
-  // A read is started only when the output and skid queue can hold it even
-  // if WREADY stays low, so the read decision never depends on WREADY.
+  // A read is asked for only when the output and skid queue can hold it even
+  // if WREADY stays low, so the request never depends on WREADY.
   always @* begin
     w_held = {{SKID_CNT_W{1'b0}}, w_valid_reg} + {1'b0, w_skid_count_reg} +
         {{SKID_CNT_W{1'b0}}, rd_pend_reg};
     wb_rd_en = queue_count_reg != {QUEUE_CNT_W{1'b0}} && w_held <= 3'd2;
     wb_rd_idx = queue_reg[queue_rd_ptr_reg];
     wb_rd_beat = rd_beat_sel_reg;
-    queue_pop = wb_rd_en && rd_beat_sel_reg;
-    rd_beat_sel_next = wb_rd_en ? !rd_beat_sel_reg : rd_beat_sel_reg;
+    rd_fire = wb_rd_en && wb_rd_ready;
+    queue_pop = rd_fire && rd_beat_sel_reg;
+    rd_beat_sel_next = rd_fire ? !rd_beat_sel_reg : rd_beat_sel_reg;
 
     queue_wr_ptr_next = wb_take ? queue_wr_ptr_reg + 1'b1 : queue_wr_ptr_reg;
     queue_rd_ptr_next = queue_pop ? queue_rd_ptr_reg + 1'b1 : queue_rd_ptr_reg;
@@ -365,7 +369,7 @@ module atc_memif (
       queue_rd_ptr_reg <= queue_rd_ptr_next;
       queue_count_reg <= queue_count_next;
       rd_beat_sel_reg <= rd_beat_sel_next;
-      rd_pend_reg <= wb_rd_en;
+      rd_pend_reg <= rd_fire;
       w_valid_reg <= w_valid_next;
       w_skid_count_reg <= w_skid_count_next;
       b_valid_reg <= m_axi_bvalid && m_axi_bready;

@@ -1,8 +1,10 @@
 // MSHR file: 32 miss entries with an address CAM, line buffers, quotas and
 // the poison table. Entries are allocated, merged into and installed from the
-// S3 bus, ask the memory manager for their fill in allocation order, and offer
-// their install to the arbiter once both beats are in. The tag pipeline
-// searches the CAM in S2 for merges and for the ways still reserved in a set.
+// S3 bus, and ask in allocation order for their fill, either from memory or,
+// when S3 found the line in a whole write-back buffer entry, as a copy of that
+// entry. Once the line is complete the entry offers its install to the
+// arbiter. The tag pipeline searches the CAM in S2 for merges and for the
+// ways still reserved in a set.
 
 module atc_mshr #(
     parameter SET_W = 10
@@ -43,6 +45,8 @@ module atc_mshr #(
     input wire         s3_full,
     input wire [  3:0] s3_way,
     input wire [  4:0] s3_mshr,
+    input wire         s3_copy,
+    input wire [  3:0] s3_copy_idx,
     input wire [511:0] wdb_rd_data,
     input wire [ 63:0] wdb_rd_strb,
 
@@ -68,6 +72,15 @@ module atc_mshr #(
     input  wire         fill_beat,
     input  wire [255:0] fill_data,
     input  wire [  1:0] fill_resp,
+
+    // Copies from the write-back buffer
+    output wire         wbcp_req_valid,
+    input  wire         wbcp_req_ready,
+    output wire [  4:0] wbcp_req_mshr,
+    output wire [  3:0] wbcp_req_wbb,
+    input  wire         wbcp_valid,
+    input  wire [  4:0] wbcp_mshr,
+    input  wire [511:0] wbcp_data,
 
     // Completed lines and copies
     output wire [ 31:0] mshr_done,
@@ -109,11 +122,15 @@ module atc_mshr #(
   wire s3_merge;
   wire s3_join;
   wire s3_install;
+  wire s3_fetch;
+  wire s3_buffer_copy;
   wire [MSHR_W-1:0] install_idx;
 
   assign s3_alloc = s3_valid & ((s3_kind == KIND_ALLOC) | ((s3_kind == KIND_BYPASS) & (s3_op == OP_READ)));
   assign s3_merge = s3_valid & (s3_kind == KIND_MERGE);
   assign s3_join = s3_alloc | s3_merge;
+  assign s3_buffer_copy = s3_alloc & s3_copy;
+  assign s3_fetch = s3_alloc & ~s3_copy;
   // Installs are known from the operation alone, which keeps retirement and
   // the quota check off the late S3 decision
   assign s3_install = s3_valid & (s3_op == OP_INSTALL);
@@ -126,8 +143,10 @@ module atc_mshr #(
   wire [     MSHRS*CLS_W-1:0] entry_cls;
   wire [     MSHRS*WAY_W-1:0] entry_way;
   wire [           MSHRS-1:0] entry_bypass;
+  wire [     MSHRS*WBB_W-1:0] entry_buffer_idx;
   // Fill progress, install and waiter state are read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [           MSHRS-1:0] entry_from_buffer;
   wire [           MSHRS-1:0] entry_fill_requested;
   wire [MSHRS*FILL_BEATS-1:0] entry_beats;
   wire [           MSHRS-1:0] entry_installed;
@@ -142,53 +161,64 @@ module atc_mshr #(
   wire [           MSHRS-1:0] entry_free;
 
   wire                        fill_req_fire;
+  wire                        wbcp_req_fire;
   wire                        s3_poisoned;
+  wire                        copy_poisoned;
 
   genvar m;
   generate
     for (m = 0; m < MSHRS; m = m + 1) begin : g_entry
       wire target;
+      wire asked;
       assign target = (s3_mshr == m);
+      assign asked = (fill_req_fire & (fill_req_idx == m)) | (wbcp_req_fire & (wbcp_req_mshr == m));
 
       atc_mshr_entry u_entry (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .alloc_en      (s3_alloc & target),
-          .alloc_laddr   (s3_laddr),
-          .alloc_cls     (s3_cls),
-          .alloc_way     (s3_way),
-          .alloc_bypass  (s3_kind == KIND_BYPASS),
-          .alloc_poison  (s3_poisoned),
-          .poison_en     (s3_merge & target & s3_poisoned),
-          .read_en       (s3_join & target & (s3_op == OP_READ)),
-          .write_en      (s3_join & target & (s3_op == OP_WRITE)),
-          .write_data    (wdb_rd_data),
-          .write_strb    (wdb_rd_strb),
-          .install_en    (s3_install & (install_idx == m)),
-          .grant_en      (inst_grant_valid & (inst_grant_idx == m)),
-          .fill_req_en   (fill_req_fire & (fill_req_idx == m)),
-          .fill_en       (fill_valid & (fill_idx == m)),
-          .fill_beat     (fill_beat),
-          .fill_data     (fill_data),
-          .fill_resp     (fill_resp),
-          .copy_en       (copy_done_valid & (copy_done_idx == m)),
-          .valid         (entry_valid[m]),
-          .in_cam        (entry_cam[m]),
-          .laddr         (entry_laddr[m*LADDR_W+:LADDR_W]),
-          .cls           (entry_cls[m*CLS_W+:CLS_W]),
-          .way           (entry_way[m*WAY_W+:WAY_W]),
-          .bypass        (entry_bypass[m]),
-          .fill_requested(entry_fill_requested[m]),
-          .beats         (entry_beats[m*FILL_BEATS+:FILL_BEATS]),
-          .complete      (entry_complete[m]),
-          .status        (entry_status[m*2+:2]),
-          .fill_status   (entry_fill_status[m*2+:2]),
-          .granted       (entry_granted[m]),
-          .installed     (entry_installed[m]),
-          .waiters       (entry_waiters[m*WAIT_W+:WAIT_W]),
-          .dirty         (entry_dirty[m]),
-          .line          (entry_line[m*LINE_W+:LINE_W]),
-          .free_now      (entry_free[m])
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .alloc_en          (s3_alloc & target),
+          .alloc_laddr       (s3_laddr),
+          .alloc_cls         (s3_cls),
+          .alloc_way         (s3_way),
+          .alloc_bypass      (s3_kind == KIND_BYPASS),
+          .alloc_poison      (s3_poisoned),
+          .alloc_copy        (s3_copy),
+          .alloc_copy_idx    (s3_copy_idx),
+          .poison_en         (s3_merge & target & s3_poisoned),
+          .read_en           (s3_join & target & (s3_op == OP_READ)),
+          .write_en          (s3_join & target & (s3_op == OP_WRITE)),
+          .write_data        (wdb_rd_data),
+          .write_strb        (wdb_rd_strb),
+          .install_en        (s3_install & (install_idx == m)),
+          .grant_en          (inst_grant_valid & (inst_grant_idx == m)),
+          .fill_req_en       (asked),
+          .fill_en           (fill_valid & (fill_idx == m)),
+          .fill_beat         (fill_beat),
+          .fill_data         (fill_data),
+          .fill_resp         (fill_resp),
+          .copy_en           (copy_done_valid & (copy_done_idx == m)),
+          .buffer_fill_en    (wbcp_valid & (wbcp_mshr == m)),
+          .buffer_fill_data  (wbcp_data),
+          .buffer_fill_poison(copy_poisoned),
+          .valid             (entry_valid[m]),
+          .in_cam            (entry_cam[m]),
+          .laddr             (entry_laddr[m*LADDR_W+:LADDR_W]),
+          .cls               (entry_cls[m*CLS_W+:CLS_W]),
+          .way               (entry_way[m*WAY_W+:WAY_W]),
+          .bypass            (entry_bypass[m]),
+          .from_buffer       (entry_from_buffer[m]),
+          .buffer_idx        (entry_buffer_idx[m*WBB_W+:WBB_W]),
+          .fill_requested    (entry_fill_requested[m]),
+          .beats             (entry_beats[m*FILL_BEATS+:FILL_BEATS]),
+          .complete          (entry_complete[m]),
+          .status            (entry_status[m*2+:2]),
+          .fill_status       (entry_fill_status[m*2+:2]),
+          .granted           (entry_granted[m]),
+          .installed         (entry_installed[m]),
+          .waiters           (entry_waiters[m*WAIT_W+:WAIT_W]),
+          .dirty             (entry_dirty[m]),
+          .line              (entry_line[m*LINE_W+:LINE_W]),
+          .free_now          (entry_free[m])
       );
     end
   endgenerate
@@ -414,14 +444,14 @@ module atc_mshr #(
     fill_head_next  = fill_head_reg;
     fill_tail_next  = fill_tail_reg;
     fill_count_next = fill_count_reg;
-    if (s3_alloc) begin
+    if (s3_fetch) begin
       fill_queue_next[fill_tail_reg*MSHR_W+:MSHR_W] = s3_mshr;
       fill_tail_next = fill_tail_reg + 1'b1;
     end
     if (fill_req_fire) begin
       fill_head_next = fill_head_reg + 1'b1;
     end
-    fill_count_next = fill_count_reg + {{(CNT_W - 1) {1'b0}}, s3_alloc} -
+    fill_count_next = fill_count_reg + {{(CNT_W - 1) {1'b0}}, s3_fetch} -
         {{(CNT_W - 1) {1'b0}}, fill_req_fire};
   end
 
@@ -437,6 +467,50 @@ module atc_mshr #(
       fill_head_reg  <= fill_head_next;
       fill_tail_reg  <= fill_tail_next;
       fill_count_reg <= fill_count_next;
+    end
+  end
+
+  // Buffer copies in allocation order
+  reg [MSHRS*MSHR_W-1:0] copy_queue_reg;
+  reg [MSHRS*MSHR_W-1:0] copy_queue_next;
+  reg [      MSHR_W-1:0] copy_head_reg;
+  reg [      MSHR_W-1:0] copy_head_next;
+  reg [      MSHR_W-1:0] copy_tail_reg;
+  reg [      MSHR_W-1:0] copy_tail_next;
+  reg [       CNT_W-1:0] copy_count_reg;
+  reg [       CNT_W-1:0] copy_count_next;
+
+  assign wbcp_req_valid = (copy_count_reg != {CNT_W{1'b0}});
+  assign wbcp_req_fire  = wbcp_req_valid & wbcp_req_ready;
+  assign wbcp_req_mshr  = copy_queue_reg[copy_head_reg*MSHR_W+:MSHR_W];
+  assign wbcp_req_wbb   = entry_buffer_idx[wbcp_req_mshr*WBB_W+:WBB_W];
+
+  always @* begin
+    copy_queue_next = copy_queue_reg;
+    copy_head_next  = copy_head_reg;
+    copy_tail_next  = copy_tail_reg;
+    if (s3_buffer_copy) begin
+      copy_queue_next[copy_tail_reg*MSHR_W+:MSHR_W] = s3_mshr;
+      copy_tail_next = copy_tail_reg + 1'b1;
+    end
+    if (wbcp_req_fire) begin
+      copy_head_next = copy_head_reg + 1'b1;
+    end
+    copy_count_next = copy_count_reg + {{(CNT_W - 1) {1'b0}}, s3_buffer_copy} -
+        {{(CNT_W - 1) {1'b0}}, wbcp_req_fire};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_queue_reg <= {(MSHRS * MSHR_W) {1'b0}};
+      copy_head_reg  <= {MSHR_W{1'b0}};
+      copy_tail_reg  <= {MSHR_W{1'b0}};
+      copy_count_reg <= {CNT_W{1'b0}};
+    end else begin
+      copy_queue_reg <= copy_queue_next;
+      copy_head_reg  <= copy_head_next;
+      copy_tail_reg  <= copy_tail_next;
+      copy_count_reg <= copy_count_next;
     end
   end
 
@@ -470,16 +544,15 @@ module atc_mshr #(
   always @* begin : status_map
     integer entry;
     for (entry = 0; entry < MSHRS; entry = entry + 1) begin
-      mshr_status[entry*2+:2] =
-          (entry_status[entry*2+:2] == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR;
+      mshr_status[entry*2+:2] = (entry_status[entry*2+:2] == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR;
     end
   end
-  assign copy_rd_data = entry_line[copy_rd_idx*LINE_W+:LINE_W];
+  assign copy_rd_data   = entry_line[copy_rd_idx*LINE_W+:LINE_W];
 
-  assign s3_inst_resp = mshr_status[install_idx*2+:2];
+  assign s3_inst_resp   = mshr_status[install_idx*2+:2];
   assign s3_inst_bypass = entry_bypass[install_idx];
-  assign s3_inst_dirty = entry_dirty[install_idx];
-  assign s3_inst_data = entry_line[install_idx*LINE_W+:LINE_W];
+  assign s3_inst_dirty  = entry_dirty[install_idx];
+  assign s3_inst_data   = entry_line[install_idx*LINE_W+:LINE_W];
 
   // Fill error report, one pulse for the first failing beat of an entry
   reg               fill_err_evt_reg;
@@ -536,6 +609,7 @@ module atc_mshr #(
   reg  [        POISON_ENTRIES-1:0] victim_match;
   reg  [        POISON_ENTRIES-1:0] wb_match;
   reg  [        POISON_ENTRIES-1:0] s3_match;
+  reg  [        POISON_ENTRIES-1:0] copy_match;
   reg  [        POISON_ENTRIES-1:0] clear_hit;
   reg  [        POISON_ENTRIES-1:0] first_free;
   reg  [        POISON_ENTRIES-1:0] second_free;
@@ -544,6 +618,9 @@ module atc_mshr #(
   wire                              victim_new;
   wire                              wb_new;
   wire                              full_write_done;
+  wire [               LADDR_W-1:0] copy_laddr;
+
+  assign copy_laddr = entry_laddr[wbcp_mshr*LADDR_W+:LADDR_W];
 
   always @* begin : poison_match
     integer e;
@@ -552,6 +629,7 @@ module atc_mshr #(
           (poison_laddr_reg[e*LADDR_W+:LADDR_W] == victim_uncorr_laddr);
       wb_match[e] = poison_valid_reg[e] && (poison_laddr_reg[e*LADDR_W+:LADDR_W] == wb_err_laddr);
       s3_match[e] = poison_valid_reg[e] && (poison_laddr_reg[e*LADDR_W+:LADDR_W] == s3_laddr);
+      copy_match[e] = poison_valid_reg[e] && (poison_laddr_reg[e*LADDR_W+:LADDR_W] == copy_laddr);
     end
   end
 
@@ -559,6 +637,12 @@ module atc_mshr #(
   // its arrival is marked too
   assign s3_poisoned = (|s3_match) | (victim_uncorr_evt & (victim_uncorr_laddr == s3_laddr)) |
       (wb_err_evt & (wb_err_laddr == s3_laddr));
+
+  // A copied line is checked again when it arrives. The victim's poison report
+  // comes from the data array after S3, so an MSHR allocated right behind
+  // the eviction can miss it at allocation.
+  assign copy_poisoned = (|copy_match) | (victim_uncorr_evt & (victim_uncorr_laddr == copy_laddr)) |
+      (wb_err_evt & (wb_err_laddr == copy_laddr));
 
   assign victim_new = victim_uncorr_evt & ~|victim_match;
   assign wb_new = wb_err_evt & ~|wb_match &

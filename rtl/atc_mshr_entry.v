@@ -1,8 +1,9 @@
 // One MSHR: line, way, fill progress, waiting reads and the line buffer.
 // The entry is allocated and merged into from S3, filled beat by beat from
-// memory and retired once its install has passed S3 and no read waits on it.
-// Merged write bytes are held in the line buffer under a byte mask, and fill
-// beats only write bytes whose mask bit is clear.
+// memory or in one cycle from a write-back buffer entry, and retired once its
+// install has passed S3 and no read waits on it. Merged write bytes are held
+// in the line buffer under a byte mask, and fill data only writes bytes whose
+// mask bit is clear.
 
 module atc_mshr_entry (
     input wire clk,
@@ -15,6 +16,8 @@ module atc_mshr_entry (
     input wire [  3:0] alloc_way,
     input wire         alloc_bypass,
     input wire         alloc_poison,
+    input wire         alloc_copy,
+    input wire [  3:0] alloc_copy_idx,
     input wire         poison_en,
     input wire         read_en,
     input wire         write_en,
@@ -30,6 +33,9 @@ module atc_mshr_entry (
     input wire [255:0] fill_data,
     input wire [  1:0] fill_resp,
     input wire         copy_en,
+    input wire         buffer_fill_en,
+    input wire [511:0] buffer_fill_data,
+    input wire         buffer_fill_poison,
 
     output wire         valid,
     output wire         in_cam,
@@ -37,6 +43,8 @@ module atc_mshr_entry (
     output wire [  3:0] cls,
     output wire [  3:0] way,
     output wire         bypass,
+    output wire         from_buffer,
+    output wire [  3:0] buffer_idx,
     output wire         fill_requested,
     output wire [  1:0] beats,
     output wire         complete,
@@ -66,6 +74,8 @@ module atc_mshr_entry (
   reg  [     CLS_W-1:0] cls_reg;
   reg  [     WAY_W-1:0] way_reg;
   reg                   bypass_reg;
+  reg                   from_buffer_reg;
+  reg  [     WBB_W-1:0] buffer_idx_reg;
   reg                   fill_requested_reg;
   reg                   fill_requested_next;
   reg  [FILL_BEATS-1:0] beats_reg;
@@ -110,7 +120,12 @@ module atc_mshr_entry (
     granted_next = granted_reg | grant_en;
     installed_next = installed_reg | install_en;
     waiters_next = waiters_step;
-    poison_next = poison_reg | poison_en;
+    poison_next = poison_reg | poison_en | (buffer_fill_en & buffer_fill_poison);
+
+    // The buffer copy stands for both beats and is always OKAY
+    if (buffer_fill_en) begin
+      beats_next = {FILL_BEATS{1'b1}};
+    end
 
     if (fill_en) begin
       beats_next[fill_beat] = 1'b1;
@@ -140,16 +155,20 @@ module atc_mshr_entry (
   end
 
   // Line buffer and merge mask
-  // A merge and a fill beat can land on one byte in the same cycle. The merge
-  // wins because the write is newer than the memory copy.
+  // A merge and a fill can land on one byte in the same cycle. The merge wins
+  // because the write is newer than the memory or buffer copy. A memory beat
+  // and a buffer copy never arrive for one entry.
   wire [LINE_BYTES-1:0] merge_bytes;
   wire [LINE_BYTES-1:0] fill_bytes;
   wire [    LINE_W-1:0] merge_bits;
   wire [    LINE_W-1:0] fill_bits;
+  wire [    LINE_W-1:0] fill_line;
 
   assign merge_bytes = write_en ? write_strb : {LINE_BYTES{1'b0}};
-  assign fill_bytes = (fill_en ? {{BEAT_BYTES{fill_beat}}, {BEAT_BYTES{~fill_beat}}} :
+  assign fill_bytes = (buffer_fill_en ? {LINE_BYTES{1'b1}} :
+      fill_en ? {{BEAT_BYTES{fill_beat}}, {BEAT_BYTES{~fill_beat}}} :
       {LINE_BYTES{1'b0}}) & ~mask_reg & ~merge_bytes;
+  assign fill_line = buffer_fill_en ? buffer_fill_data : {fill_data, fill_data};
 
   genvar b;
   generate
@@ -161,7 +180,7 @@ module atc_mshr_entry (
 
   always @* begin
     line_next = (line_reg & ~(merge_bits | fill_bits)) | (write_data & merge_bits) |
-        ({fill_data, fill_data} & fill_bits);
+        (fill_line & fill_bits);
     mask_next = (alloc_en ? {LINE_BYTES{1'b0}} : mask_reg) | merge_bytes;
   end
 
@@ -198,6 +217,8 @@ module atc_mshr_entry (
       cls_reg    <= alloc_cls;
       way_reg    <= alloc_way;
       bypass_reg <= alloc_bypass;
+      from_buffer_reg <= alloc_copy;
+      buffer_idx_reg <= alloc_copy_idx;
     end
   end
 
@@ -207,6 +228,8 @@ module atc_mshr_entry (
   assign cls = cls_reg;
   assign way = way_reg;
   assign bypass = bypass_reg;
+  assign from_buffer = from_buffer_reg;
+  assign buffer_idx = buffer_idx_reg;
   assign fill_requested = fill_requested_reg;
   assign beats = beats_reg;
   assign complete = &beats_reg;

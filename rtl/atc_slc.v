@@ -357,11 +357,12 @@ module atc_slc #(
   // owner removes its group when it connects the real signal, and the sink
   // below loses the signals that gain a reader.
   /* verilator lint_off UNUSEDSIGNAL */
+  // Buffer entries still waiting for their B, for the maintenance done rule
+  wire [WBB_ENTRIES-1:0] wbb_unacked;
   wire unused_pending_units;
   assign unused_pending_units = &{1'b0, cfg_rd_reserve, cfg_rd_max, cfg_wr_reserve, cfg_wr_max,
-                                  cfg_wb_maint, lrn_init_busy, s3_park, s3_replay, s3_rpq_idx,
-                                  s3_copy, s3_copy_idx, s2_tag_hit, wbcp_req_valid, wbcp_req_mshr,
-                                  wbcp_req_wbb, wbcp_req_ready, wbb_maint_ok, wbcp_valid, wbcp_mshr, wbcp_data};
+                                  lrn_init_busy, s3_park, s3_replay, s3_rpq_idx, wbb_maint_ok,
+                                  wbb_unacked};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Room outputs, front end
@@ -387,18 +388,6 @@ module atc_slc #(
   assign s3_copy = 1'b0;
   assign s3_copy_idx = {WBB_W{1'b0}};
   assign s2_tag_hit = 1'b0;
-
-  // Copy requests, MSHR file
-  assign wbcp_req_valid = 1'b0;
-  assign wbcp_req_mshr = {MSHR_W{1'b0}};
-  assign wbcp_req_wbb = {WBB_W{1'b0}};
-
-  // Copy data and the maintenance partition, write-back buffer
-  assign wbb_maint_ok = wbb_alloc_ok[0];
-  assign wbcp_req_ready = 1'b0;
-  assign wbcp_valid = 1'b0;
-  assign wbcp_mshr = {MSHR_W{1'b0}};
-  assign wbcp_data = {LINE_W{1'b0}};
 
   // Request front end
   atc_frontend #(
@@ -581,6 +570,8 @@ module atc_slc #(
       .s3_full            (s3_full),
       .s3_way             (s3_way),
       .s3_mshr            (s3_mshr),
+      .s3_copy            (s3_copy),
+      .s3_copy_idx        (s3_copy_idx),
       .wdb_rd_data        (wdb_rd_data),
       .wdb_rd_strb        (wdb_rd_strb),
       .s3_inst_resp       (s3_inst_resp),
@@ -600,6 +591,13 @@ module atc_slc #(
       .fill_beat          (fill_beat),
       .fill_data          (fill_data),
       .fill_resp          (fill_resp),
+      .wbcp_req_valid     (wbcp_req_valid),
+      .wbcp_req_ready     (wbcp_req_ready),
+      .wbcp_req_mshr      (wbcp_req_mshr),
+      .wbcp_req_wbb       (wbcp_req_wbb),
+      .wbcp_valid         (wbcp_valid),
+      .wbcp_mshr          (wbcp_mshr),
+      .wbcp_data          (wbcp_data),
       .mshr_done          (mshr_done),
       .mshr_status        (mshr_status),
       .copy_rd_idx        (copy_rd_idx),
@@ -668,17 +666,25 @@ module atc_slc #(
   );
 
   // Write-back buffer
+  // Grant of a W beat read on the buffer's shared read port
+  wire wb_rd_ready;
+
   atc_wbb u_wbb (
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg_wb_cap     (cfg_wb_cap),
+      .cfg_wb_maint   (cfg_wb_maint),
+      .iss_valid      (iss_valid),
+      .iss_op         (iss_op),
       .s2_lk_laddr    (s2_lk_laddr),
+      .s2_tag_hit     (s2_tag_hit),
       .wbb_lk_hit     (wbb_lk_hit),
       .wbb_lk_idx     (wbb_lk_idx),
       .wbb_lk_full    (wbb_lk_full),
       .wbb_free_valid (wbb_free_valid),
       .wbb_free_idx   (wbb_free_idx),
       .wbb_alloc_ok   (wbb_alloc_ok),
+      .wbb_maint_ok   (wbb_maint_ok),
       .s3_valid       (s3_valid),
       .s3_op          (s3_op),
       .s3_cls         (s3_cls),
@@ -688,15 +694,25 @@ module atc_slc #(
       .s3_evict_dirty (s3_evict_dirty),
       .s3_evict_laddr (s3_evict_laddr),
       .s3_wbb_idx     (s3_wbb_idx),
+      .s3_copy        (s3_copy),
+      .s3_copy_idx    (s3_copy_idx),
       .wbb_wr_valid   (wbb_wr_valid),
       .wbb_wr_idx     (wbb_wr_idx),
       .wbb_wr_data    (wbb_wr_data),
       .wbb_wr_strb    (wbb_wr_strb),
+      .wbcp_req_valid (wbcp_req_valid),
+      .wbcp_req_ready (wbcp_req_ready),
+      .wbcp_req_mshr  (wbcp_req_mshr),
+      .wbcp_req_wbb   (wbcp_req_wbb),
+      .wbcp_valid     (wbcp_valid),
+      .wbcp_mshr      (wbcp_mshr),
+      .wbcp_data      (wbcp_data),
       .wb_req_valid   (wb_req_valid),
       .wb_req_ready   (wb_req_ready),
       .wb_req_idx     (wb_req_idx),
       .wb_req_laddr   (wb_req_laddr),
       .wb_rd_en       (wb_rd_en),
+      .wb_rd_ready    (wb_rd_ready),
       .wb_rd_idx      (wb_rd_idx),
       .wb_rd_beat     (wb_rd_beat),
       .wb_rd_data     (wb_rd_data),
@@ -711,7 +727,8 @@ module atc_slc #(
       .wb_err_evt     (wb_err_evt),
       .wb_err_laddr   (wb_err_laddr),
       .wbb_idle       (wbb_idle),
-      .wbb_valid      (wbb_valid)
+      .wbb_valid      (wbb_valid),
+      .wbb_unacked    (wbb_unacked)
   );
 
   // Memory manager
@@ -733,6 +750,7 @@ module atc_slc #(
       .wb_req_idx    (wb_req_idx),
       .wb_req_laddr  (wb_req_laddr),
       .wb_rd_en      (wb_rd_en),
+      .wb_rd_ready   (wb_rd_ready),
       .wb_rd_idx     (wb_rd_idx),
       .wb_rd_beat    (wb_rd_beat),
       .wb_rd_data    (wb_rd_data),

@@ -18,6 +18,7 @@ module atc_memif_chk (
     input logic [  3:0] wb_req_idx,
     input logic [ 38:0] wb_req_laddr,
     input logic         wb_rd_en,
+    input logic         wb_rd_ready,
     input logic [  3:0] wb_rd_idx,
     input logic         wb_rd_beat,
     input logic [255:0] wb_rd_data,
@@ -147,13 +148,13 @@ module atc_memif_chk (
         wr_sent[m_axi_bid[3:0]]  <= 1'b0;
       end
 
-      if (wb_rd_en) begin
+      if (wb_rd_en && wb_rd_ready) begin
         rd_beat_next <= !rd_beat_next;
         if (wb_rd_beat) begin
           wb_order_rd <= wb_order_rd + 1;
         end
       end
-      rd_pend <= wb_rd_en;
+      rd_pend <= wb_rd_en && wb_rd_ready;
       rd_pend_last <= wb_rd_beat;
       if (rd_pend) begin
         w_expect[w_expect_wr%QUEUE_DEPTH] <= {rd_pend_last, wb_rd_strb, wb_rd_data};
@@ -238,6 +239,12 @@ module atc_memif_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_wvalid |-> w_expect_rd < w_expect_wr &&
       {m_axi_wlast, m_axi_wstrb, m_axi_wdata} == w_expect[w_expect_rd%QUEUE_DEPTH]);
+  // A refused beat read is asked for again until the buffer grants it
+  a_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_rd_en && !wb_rd_ready |=> wb_rd_en && $stable(
+      {wb_rd_idx, wb_rd_beat}
+  ));
   a_w_last :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wlast == w_beat_odd);
   a_w_held :
@@ -257,3 +264,57 @@ module atc_memif_chk (
 endmodule
 
 bind atc_memif atc_memif_chk u_chk (.*);
+
+// No fetch of a line that sits in the write-back buffer, checked at the top
+// against the entries' lines as S3 allocated them
+module atc_fetch_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fill_req_valid,
+    input logic        fill_req_ready,
+    input logic [38:0] fill_req_laddr,
+    input logic        s3_valid,
+    input logic [ 2:0] s3_op,
+    input logic [ 2:0] s3_kind,
+    input logic [38:0] s3_laddr,
+    input logic        s3_evict_dirty,
+    input logic [38:0] s3_evict_laddr,
+    input logic [ 3:0] s3_wbb_idx,
+    input logic [15:0] wbb_valid
+);
+
+  localparam logic [2:0] OP_WRITE = 3'd1;
+  localparam logic [2:0] KIND_ALLOC = 3'd1;
+  localparam logic [2:0] KIND_FULL_WRITE = 3'd3;
+  localparam logic [2:0] KIND_BYPASS = 3'd4;
+  localparam logic [2:0] KIND_OTHER = 3'd7;
+
+  logic [38:0] entry_laddr  [16];
+  logic        alloc_victim;
+  logic        alloc_bypass;
+  logic        buffered;
+
+  assign alloc_victim = s3_valid && s3_evict_dirty &&
+      (s3_kind == KIND_ALLOC || s3_kind == KIND_FULL_WRITE || s3_kind == KIND_OTHER);
+  assign alloc_bypass = s3_valid && s3_kind == KIND_BYPASS && s3_op == OP_WRITE;
+
+  always_ff @(posedge clk) begin
+    if (alloc_victim || alloc_bypass) begin
+      entry_laddr[s3_wbb_idx] <= alloc_bypass ? s3_laddr : s3_evict_laddr;
+    end
+  end
+
+  always_comb begin
+    buffered = 1'b0;
+    for (int i = 0; i < 16; i++) begin
+      if (wbb_valid[i] && entry_laddr[i] == fill_req_laddr) buffered = 1'b1;
+    end
+  end
+
+  a_no_fetch_buffered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_req_valid && fill_req_ready |-> !buffered);
+
+endmodule
+
+bind atc_slc atc_fetch_chk u_fetch_chk (.*);

@@ -15,6 +15,7 @@ module atc_mshr_chk (
     input logic [ 3:0] s3_cls,
     input logic [ 4:0] s3_mshr,
     input logic [ 2:0] s3_op,
+    input logic        s3_copy,
     input logic        s3_alloc,
     input logic        s3_merge,
     input logic        s3_install,
@@ -32,6 +33,13 @@ module atc_mshr_chk (
     input logic [4:0] fill_idx,
     input logic       fill_beat,
 
+    input logic       wbcp_req_valid,
+    input logic       wbcp_req_ready,
+    input logic [4:0] wbcp_req_mshr,
+    input logic [3:0] wbcp_req_wbb,
+    input logic       wbcp_valid,
+    input logic [4:0] wbcp_mshr,
+
     input logic [31:0] mshr_done,
     input logic        copy_done_valid,
     input logic [ 4:0] copy_done_idx,
@@ -39,6 +47,8 @@ module atc_mshr_chk (
     input logic [  31:0] entry_valid,
     input logic [  31:0] entry_cam,
     input logic [  31:0] entry_bypass,
+    input logic [  31:0] entry_from_buffer,
+    input logic [ 127:0] entry_buffer_idx,
     input logic [1247:0] entry_laddr,
     input logic [ 127:0] entry_cls,
     input logic [  31:0] entry_fill_requested,
@@ -140,11 +150,15 @@ module atc_mshr_chk (
       s3_valid |-> (s3_op == OP_INSTALL) == (s3_kind == KIND_INSTALL));
 
   // Poison table
-  // The table marks an MSHR only when it allocates or merges, so a line
-  // must never be reported poisoned while an MSHR holds it
+  // The table marks a fetching MSHR only when it allocates or merges, so a
+  // line must never be reported poisoned while such an MSHR holds it. An MSHR
+  // that copies from the write-back buffer checks the table again when its
+  // copy arrives, and its line's report may come after the allocation.
   function automatic bit line_pending(logic [LADDR_W-1:0] laddr);
     for (int i = 0; i < MSHRS; i++) begin
-      if (entry_cam[i] && entry_laddr[i*LADDR_W+:LADDR_W] == laddr) return 1'b1;
+      if (entry_cam[i] && !entry_from_buffer[i] && entry_laddr[i*LADDR_W+:LADDR_W] == laddr) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -219,7 +233,38 @@ module atc_mshr_chk (
   a_fill_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid |-> entry_valid[fill_idx] && entry_fill_requested[fill_idx] &&
-      !entry_beats[fill_idx*FILL_BEATS+fill_beat]);
+      !entry_from_buffer[fill_idx] && !entry_beats[fill_idx*FILL_BEATS+fill_beat]);
+
+  a_fill_req_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_req_valid |-> !entry_from_buffer[fill_req_idx]);
+
+  // Buffer copies
+  a_copy_alloc_source :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid && s3_copy |-> s3_alloc);
+
+  a_copy_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wbcp_req_valid && !wbcp_req_ready |=> wbcp_req_valid && $stable(
+      {wbcp_req_mshr, wbcp_req_wbb}
+  ));
+
+  a_copy_req_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wbcp_req_valid |-> entry_valid[wbcp_req_mshr] && entry_from_buffer[wbcp_req_mshr] &&
+      !entry_fill_requested[wbcp_req_mshr] &&
+      wbcp_req_wbb == entry_buffer_idx[wbcp_req_mshr*WBB_W+:WBB_W]);
+
+  a_copy_data_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wbcp_valid |-> entry_valid[wbcp_mshr] && entry_from_buffer[wbcp_mshr] &&
+      entry_fill_requested[wbcp_mshr] && entry_beats[wbcp_mshr*FILL_BEATS+:FILL_BEATS] == '0);
+
+  a_copy_data_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wbcp_req_valid && wbcp_req_ready |=> wbcp_valid && wbcp_mshr == $past(
+      wbcp_req_mshr
+  ));
 
   // Installs
   a_grant_offered :
