@@ -38,6 +38,15 @@ module tb_mshr #(
   logic [         KIND_W-1:0] s3_kind;
   logic [          WAY_W-1:0] s3_way;
   logic [         MSHR_W-1:0] s3_mshr;
+  logic                       s3_copy;
+  logic [          WBB_W-1:0] s3_copy_idx;
+  logic                       wbcp_req_valid;
+  logic                       wbcp_req_ready;
+  logic [         MSHR_W-1:0] wbcp_req_mshr;
+  logic [          WBB_W-1:0] wbcp_req_wbb;
+  logic                       wbcp_valid;
+  logic [         MSHR_W-1:0] wbcp_mshr;
+  logic [         LINE_W-1:0] wbcp_data;
   logic [         LINE_W-1:0] wdb_rd_data;
   logic [     LINE_BYTES-1:0] wdb_rd_strb;
   logic [                1:0] s3_inst_resp;
@@ -105,6 +114,8 @@ module tb_mshr #(
       .s3_full            (s3_full),
       .s3_way             (s3_way),
       .s3_mshr            (s3_mshr),
+      .s3_copy            (s3_copy),
+      .s3_copy_idx        (s3_copy_idx),
       .wdb_rd_data        (wdb_rd_data),
       .wdb_rd_strb        (wdb_rd_strb),
       .s3_inst_resp       (s3_inst_resp),
@@ -123,6 +134,13 @@ module tb_mshr #(
       .fill_beat          (fill_beat),
       .fill_data          (fill_data),
       .fill_resp          (fill_resp),
+      .wbcp_req_valid     (wbcp_req_valid),
+      .wbcp_req_ready     (wbcp_req_ready),
+      .wbcp_req_mshr      (wbcp_req_mshr),
+      .wbcp_req_wbb       (wbcp_req_wbb),
+      .wbcp_valid         (wbcp_valid),
+      .wbcp_mshr          (wbcp_mshr),
+      .wbcp_data          (wbcp_data),
       .mshr_done          (mshr_done),
       .mshr_status        (mshr_status),
       .copy_rd_idx        (copy_rd_idx),
@@ -145,25 +163,34 @@ module tb_mshr #(
   );
 
   // Reference model of every entry
-  bit                           m_valid              [         MSHRS];
-  bit                           m_cam                [         MSHRS];
-  bit     [        LADDR_W-1:0] m_laddr              [         MSHRS];
-  bit     [          CLS_W-1:0] m_cls                [         MSHRS];
-  bit     [          WAY_W-1:0] m_way                [         MSHRS];
-  bit                           m_bypass             [         MSHRS];
-  bit                           m_asked              [         MSHRS];
-  bit     [                1:0] m_beats              [         MSHRS];
-  bit     [                1:0] m_status             [         MSHRS];
-  bit                           m_granted            [         MSHRS];
-  bit                           m_installed          [         MSHRS];
-  int                           m_waiters            [         MSHRS];
-  bit     [         LINE_W-1:0] m_line               [         MSHRS];
-  bit     [     LINE_BYTES-1:0] m_mask               [         MSHRS];
-  bit                           m_poison             [         MSHRS];
+  bit                           m_valid               [         MSHRS];
+  bit                           m_cam                 [         MSHRS];
+  bit     [        LADDR_W-1:0] m_laddr               [         MSHRS];
+  bit     [          CLS_W-1:0] m_cls                 [         MSHRS];
+  bit     [          WAY_W-1:0] m_way                 [         MSHRS];
+  bit                           m_bypass              [         MSHRS];
+  bit                           m_asked               [         MSHRS];
+  bit     [                1:0] m_beats               [         MSHRS];
+  bit     [                1:0] m_status              [         MSHRS];
+  bit                           m_granted             [         MSHRS];
+  bit                           m_installed           [         MSHRS];
+  int                           m_waiters             [         MSHRS];
+  bit     [         LINE_W-1:0] m_line                [         MSHRS];
+  bit     [     LINE_BYTES-1:0] m_mask                [         MSHRS];
+  bit                           m_poison              [         MSHRS];
+  bit                           m_copy                [         MSHRS];
+  bit     [          WBB_W-1:0] m_copy_idx            [         MSHRS];
+
+  // Write-back buffer side: the line of each entry a copy reads, the copy
+  // granted in the previous cycle, and the entries some MSHR copies from
+  bit     [         LINE_W-1:0] buf_line              [   WBB_ENTRIES];
+  bit                           buf_busy              [   WBB_ENTRIES];
+  bit                           copy_due;
+  int                           copy_due_mshr;
 
   // Poison table and the lost count, reported one cycle later
-  bit                           t_valid              [POISON_ENTRIES];
-  bit     [        LADDR_W-1:0] t_laddr              [POISON_ENTRIES];
+  bit                           t_valid               [POISON_ENTRIES];
+  bit     [        LADDR_W-1:0] t_laddr               [POISON_ENTRIES];
   int                           exp_lost;
 
   // Quotas as the design's registered check sees them, one cycle behind
@@ -175,12 +202,12 @@ module tb_mshr #(
   bit                           exp_freed;
 
   // Memory side: beats owed per entry and the cycle each becomes ready
-  bit                           mem_owed             [         MSHRS] [2];
-  longint                       mem_ready            [         MSHRS] [2];
+  bit                           mem_owed              [         MSHRS] [2];
+  longint                       mem_ready             [         MSHRS] [2];
 
   // Grants waiting to reach S3
-  int                           install_queue        [             $];
-  longint                       install_due          [             $];
+  int                           install_queue         [             $];
+  longint                       install_due           [             $];
 
   // Knobs of the running phase
   int                           knob_pool;
@@ -193,11 +220,13 @@ module tb_mshr #(
   int                           knob_ready_pct;
   int                           knob_grant_pct;
   int                           knob_copy_pct;
+  int                           knob_source_pct;
+  int                           knob_buf_ready_pct;
   int                           knob_reset_per_mil;
   int                           knob_poison_pct;
   int                           knob_unpoison_pct;
-  bit     [        LADDR_W-1:0] pool                 [            64];
-  bit     [          CLS_W-1:0] class_set            [       CLASSES];
+  bit     [        LADDR_W-1:0] pool                  [            64];
+  bit     [          CLS_W-1:0] class_set             [       CLASSES];
 
   longint                       cycle;
   int                           errors;
@@ -216,6 +245,11 @@ module tb_mshr #(
   int                           n_free_at_install;
   int                           n_free_same_cycle;
   int                           n_copy;
+  int                           n_buf_alloc;
+  int                           n_buf_fill;
+  int                           n_buf_fill_merge_same;
+  int                           n_buf_fill_poison;
+  int                           n_buf_wait;
   int                           n_err_evt;
   int                           n_quota_block;
   int                           n_full;
@@ -281,6 +315,8 @@ module tb_mshr #(
       mem_owed[i][0] = 0;
       mem_owed[i][1] = 0;
     end
+    for (int e = 0; e < WBB_ENTRIES; e++) buf_busy[e] = 0;
+    copy_due = 0;
     install_queue.delete();
     install_due.delete();
     exp_err_evt = 0;
@@ -421,6 +457,12 @@ module tb_mshr #(
     s3_kind = KIND_W'($urandom);
     s3_way = WAY_W'($urandom);
     s3_mshr = MSHR_W'($urandom);
+    s3_copy = 1'b0;
+    s3_copy_idx = WBB_W'($urandom);
+    wbcp_req_ready = 1'b0;
+    wbcp_valid = 1'b0;
+    wbcp_mshr = MSHR_W'($urandom);
+    wbcp_data = random_line();
     wdb_rd_data = random_line();
     wdb_rd_strb = {$urandom, $urandom};
     inst_grant_valid = 1'b0;
@@ -450,14 +492,18 @@ module tb_mshr #(
     bit [MSHRS-1:0] done;
     int free_idx = lowest_free();
     int want_fill = 0;
+    int want_copy = 0;
 
     for (int i = 0; i < MSHRS; i++) begin
       done[i] = m_valid[i] && m_installed[i];
-      if (done[i] && mshr_status[i*2+:2] != ((entry_status(i) == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR)) begin
+      if (done[i] && mshr_status[i*2+:2] != ((entry_status(
+              i
+          ) == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR)) begin
         fail($sformatf("status of %0d is %0d, expected %0d", i, mshr_status[i*2+:2], entry_status(i)
              ));
       end
-      if (m_valid[i] && !m_asked[i]) want_fill++;
+      if (m_valid[i] && !m_asked[i] && !m_copy[i]) want_fill++;
+      if (m_valid[i] && !m_asked[i] && m_copy[i]) want_copy++;
     end
     if (mshr_done !== done) fail($sformatf("done %h, expected %h", mshr_done, done));
     if (mshr_idle !== (free_count() == MSHRS)) fail("idle");
@@ -484,6 +530,14 @@ module tb_mshr #(
       if (!m_valid[fill_req_idx] || m_asked[fill_req_idx])
         fail($sformatf("fill request of entry %0d", fill_req_idx));
       if (fill_req_laddr !== m_laddr[fill_req_idx]) fail("fill request line");
+    end
+
+    // Copies are asked for once, from the entry S3 named, and never fetched
+    if (wbcp_req_valid !== (want_copy != 0)) fail("copy request valid");
+    if (wbcp_req_valid) begin
+      if (!m_valid[wbcp_req_mshr] || !m_copy[wbcp_req_mshr] || m_asked[wbcp_req_mshr])
+        fail($sformatf("copy request of entry %0d", wbcp_req_mshr));
+      if (wbcp_req_wbb !== m_copy_idx[wbcp_req_mshr]) fail("copy request source");
     end
 
     if (fill_err_evt !== exp_err_evt) fail("fill error event");
@@ -514,7 +568,8 @@ module tb_mshr #(
       fail($sformatf("poison entry %0d line", poison_idx));
     if (s3_valid && s3_kind == KIND_INSTALL) begin
       int i = s3_idx[MSHR_W-1:0];
-      if (s3_inst_resp !== ((entry_status(i) == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR)) fail("install status");
+      if (s3_inst_resp !== ((entry_status(i) == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR))
+        fail("install status");
       if (s3_inst_dirty !== (m_mask[i] != '0)) fail("install dirty");
       if (s3_inst_data !== m_line[i]) fail("install data");
     end
@@ -527,11 +582,13 @@ module tb_mshr #(
   endfunction
 
   // Poison reports from the data array and the write-back buffer, and
-  // software clears. A reported line is never held by an MSHR.
+  // software clears. A reported line is never held by a fetching MSHR, but
+  // may be held by one that copies from the write-back buffer.
   task automatic drive_poison();
     if ($urandom_range(99) < knob_poison_pct) begin
       victim_uncorr_laddr = ($urandom_range(3) == 0) ? pick_poisoned() : pick_line();
-      victim_uncorr_evt   = (cam_find(victim_uncorr_laddr) < 0);
+      victim_uncorr_evt = (cam_find(victim_uncorr_laddr) < 0) ||
+          m_copy[cam_find(victim_uncorr_laddr)];
     end
     if ($urandom_range(99) < knob_poison_pct) begin
       case ($urandom_range(
@@ -541,9 +598,19 @@ module tb_mshr #(
         1: wb_err_laddr = victim_uncorr_laddr;
         default: wb_err_laddr = pick_line();
       endcase
-      wb_err_evt = (cam_find(wb_err_laddr) < 0);
+      wb_err_evt = (cam_find(wb_err_laddr) < 0) || m_copy[cam_find(wb_err_laddr)];
     end
     if ($urandom_range(99) < knob_unpoison_pct) poison_clear = 1'b1;
+  endtask
+
+  // Fill source of a new MSHR: memory, or a whole buffer entry that no other
+  // MSHR copies from, holding a fresh line
+  task automatic pick_source();
+    int entry = $urandom_range(WBB_ENTRIES - 1);
+    if ($urandom_range(99) >= knob_source_pct || buf_busy[entry]) return;
+    s3_copy = 1'b1;
+    s3_copy_idx = WBB_W'(entry);
+    buf_line[entry] = random_line();
   endtask
 
   // One S3 operation, legal against the model as the tag pipeline would make it
@@ -624,12 +691,14 @@ module tb_mshr #(
           s3_kind = KIND_BYPASS;
           if (s3_op == OP_READ) s3_mshr = MSHR_W'(lowest_free());
           if (s3_op == OP_WRITE) s3_mshr = MSHR_W'($urandom);
+          if (s3_op == OP_READ) pick_source();
         end else begin
           do way = $urandom_range(WAYS - 1); while (pend[way]);
           s3_kind = KIND_ALLOC;
           s3_way  = WAY_W'(way);
           s3_mshr = MSHR_W'(lowest_free());
           if (s3_op == OP_WRITE) wdb_rd_strb = random_strobes();
+          pick_source();
         end
       end
     end
@@ -714,6 +783,34 @@ module tb_mshr #(
       end
     end
 
+    if (wbcp_req_valid && wbcp_req_ready) begin
+      m_asked[wbcp_req_mshr] = 1;
+      copy_due = 1;
+      copy_due_mshr = wbcp_req_mshr;
+    end else if (wbcp_req_valid) begin
+      n_buf_wait++;
+    end
+
+    // A buffer copy stands for both beats with OKAY and goes under the mask,
+    // and a line listed as poisoned by then fails the fill
+    if (wbcp_valid) begin
+      int i = wbcp_mshr;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (!m_mask[i][b]) m_line[i][b*8+:8] = wbcp_data[b*8+:8];
+      end
+      m_beats[i] = 2'b11;
+      buf_busy[m_copy_idx[i]] = 0;
+      if (table_find(
+              m_laddr[i]
+          ) >= 0 || (victim_uncorr_evt && victim_uncorr_laddr == m_laddr[i]) ||
+              (wb_err_evt && wb_err_laddr == m_laddr[i])) begin
+        m_poison[i] = 1;
+        n_buf_fill_poison++;
+      end
+      n_buf_fill++;
+      if ((s3_alloc || s3_merge) && s3_i == i && s3_op == OP_WRITE) n_buf_fill_merge_same++;
+    end
+
     // Fill beat bytes go under the old mask. A merge in the same cycle is
     // applied afterwards and overwrites them.
     if (fill_valid) begin
@@ -748,6 +845,12 @@ module tb_mshr #(
       m_waiters[s3_i] = 0;
       m_mask[s3_i] = '0;
       m_poison[s3_i] = s3_poisoned;
+      m_copy[s3_i] = s3_copy;
+      m_copy_idx[s3_i] = s3_copy_idx;
+      if (s3_copy) begin
+        buf_busy[s3_copy_idx] = 1;
+        n_buf_alloc++;
+      end
       if (s3_poisoned) n_poison_alloc++;
       if (s3_poisoned && table_find(s3_laddr) < 0) n_poison_beside++;
       n_alloc++;
@@ -831,6 +934,15 @@ module tb_mshr #(
     end
 
     fill_req_ready = ($urandom_range(99) < knob_ready_pct);
+
+    // Buffer grants a copy now and then, and returns the line a cycle later
+    wbcp_req_ready = ($urandom_range(99) < knob_buf_ready_pct);
+    if (copy_due) begin
+      wbcp_valid = 1'b1;
+      wbcp_mshr  = MSHR_W'(copy_due_mshr);
+      wbcp_data  = buf_line[m_copy_idx[copy_due_mshr]];
+      copy_due   = 0;
+    end
 
     // Memory returns one ready beat of any entry
     begin
@@ -972,6 +1084,8 @@ module tb_mshr #(
     knob_pool = 48;
     knob_poison_pct = 0;
     knob_unpoison_pct = 0;
+    knob_source_pct = 0;
+    knob_buf_ready_pct = 50;
     last_alloc_cycle = -10;
     last_alloc_cls = 0;
     random_config(0);
@@ -1001,6 +1115,8 @@ module tb_mshr #(
           knob_ready_pct = 70;
           knob_grant_pct = 60;
           knob_copy_pct = 50;
+          knob_source_pct = 20;
+          knob_buf_ready_pct = 60;
           knob_reset_per_mil = 0;
           knob_poison_pct = 2;
           knob_unpoison_pct = 2;
@@ -1008,6 +1124,7 @@ module tb_mshr #(
         1: begin
           // Few lines and slow memory, so merges pile up on pending fills
           name = "merge";
+          knob_source_pct = 40;
           knob_pool = 4;
           knob_read_pct = 50;
           knob_lat_max = 150;
@@ -1066,6 +1183,8 @@ module tb_mshr #(
           knob_reset_per_mil = 1;
           knob_poison_pct = 10;
           knob_unpoison_pct = 5;
+          knob_source_pct = 40;
+          knob_buf_ready_pct = 30;
         end
         default: begin
           // Slow copies and grants keep every entry busy, with resets in traffic
@@ -1075,6 +1194,8 @@ module tb_mshr #(
           knob_classes = 2;
           knob_err_pct = 4;
           knob_copy_pct = 5;
+          knob_source_pct = 10;
+          knob_buf_ready_pct = 20;
           knob_grant_pct = 10;
           knob_ready_pct = 30;
           knob_reset_per_mil = 1;
@@ -1101,6 +1222,9 @@ module tb_mshr #(
         n_poison_new, n_poison_known, n_poison_both, n_poison_lost, n_poison_alloc, n_poison_beside,
         n_poison_merge, n_poison_install, n_clear_soft, n_clear_write, n_clear_kept);
     $display(
+        "buffer copies: allocs %0d, lines %0d (with a merge in the same cycle %0d, poisoned %0d), refused requests %0d",
+        n_buf_alloc, n_buf_fill, n_buf_fill_merge_same, n_buf_fill_poison, n_buf_wait);
+    $display(
         "fill error events %0d, quota refusals %0d, all busy cycles %0d, set alias lookups %0d, resets with 8 or fewer free %0d",
         n_err_evt, n_quota_block, n_full, n_pend_alias, n_reset_busy);
 
@@ -1110,7 +1234,9 @@ module tb_mshr #(
         (SET_W < 10 && n_pend_alias == 0) || n_alloc_b2b == 0 || n_refuse_after_alloc == 0 ||
         n_alloc_with_retire == 0 || n_two_retire_class == 0 || n_two_retire_edge == 0 || n_pool_refusal == 0 ||        n_cfg_change == 0 || n_poison_new == 0 || n_poison_known == 0 || n_poison_both == 0 ||
         n_poison_lost == 0 || n_poison_alloc == 0 || n_poison_beside == 0 || n_poison_merge == 0 ||
-        n_poison_install == 0 || n_clear_soft == 0 || n_clear_write == 0 || n_clear_kept == 0) begin
+        n_poison_install == 0 || n_clear_soft == 0 || n_clear_write == 0 || n_clear_kept == 0 ||
+        n_buf_alloc == 0 || n_buf_fill == 0 || n_buf_fill_merge_same == 0 || n_buf_fill_poison == 0 ||
+        n_buf_wait == 0) begin
       $error("an expected event was never reached");
       errors++;
     end
