@@ -4,7 +4,7 @@
 SBY ?= sby
 BUILD ?= build
 FORMAL_DIR := $(abspath $(BUILD))/formal
-FORMAL_JOBS := fe_order:prove fe_order:cover wbb:bmc wbb:cover
+FORMAL_JOBS := fe_order:prove fe_order:cover wbb:bmc wbb:cover wbb:prove
 
 .PHONY: formal
 

@@ -1,16 +1,19 @@
 [tasks]
 bmc
 cover
+prove
 
 [options]
 bmc: mode bmc
-bmc: depth 5
+bmc: depth 9
 cover: mode cover
-cover: depth 7
-cover: timeout 300
+cover: depth 10
+prove: mode prove
 
 [engines]
-smtbmc yices
+bmc: smtbmc bitwuzla
+cover: smtbmc yices
+prove: abc pdr
 
 [script]
 read_slang -DFORMAL -I. atc_fv_defs.svh atc_ram_1r1w_free.sv atc_wbb.v atc_wbb_prop.sv atc_wbb_fv.sv --top atc_wbb_fv
