@@ -28,15 +28,14 @@ passes, with equal hit counts in all of them.
 * ``isolation.drrip_writes``: same load against a full-line write streamer, p99 above 16 cycles
 * ``isolation.pdp_writes``: same load against a full-line write streamer, p99 above 16 cycles
 
-Proofs
-------
+The write-back buffer now keeps a partition of ``WB_MAINT`` entries for
+maintenance cleans and answers ``wbb_maint_ok``, but the tag pipeline still
+admits a clean against ``wbb_alloc_ok`` of the clean's class, so a clean can
+take an entry while maintenance already holds its partition. The buffer's
+checker asserts the partition at every allocation.
 
-* ``formal.wbb.cover``: the write-back buffer's cover of a held-back
-  same-line pair is reached only at step 5, after about four minutes, close
-  to the task's 300 s limit, so the task can fail on a loaded machine. The
-  bounded check ``formal.wbb.bmc`` (depth 5) ends before such a pair can
-  form, so it says little about line order yet, and the unbounded proof did
-  not close.
+* ``maint_range``: a clean takes a buffer entry beyond ``WB_MAINT``
+  (``a_alloc_maint_partition``) until the tag pipeline checks ``wbb_maint_ok``
 
 Mutants
 -------
@@ -65,8 +64,12 @@ Features not built yet
   frees (or one freed in the two cycles before the return). The
   eight-entry replay queue with per-reason wake-up is not built, so a held
   class may retry and return again, which costs pipeline slots.
-* A lookup that finds its line in the write-back buffer waits for the
-  buffer entry's B instead of being filled by copying the entry.
+* A lookup that finds its line in the write-back buffer waits until the
+  entry leaves instead of being filled by copying it. The MSHR file and the
+  buffer carry out the copy, but the tag pipeline does not raise
+  ``s3_copy`` yet and drives ``s2_tag_hit`` low, so every lookup that
+  matches an entry, hits included, holds it for its two cycles in S2 and
+  S3.
 * Per-class read and write tracker reserves and per-class credits at the
   port (second review, case 5). A class with many misses queued can hold
   most of the 64 read trackers, and other classes then wait at ARREADY.
@@ -82,8 +85,12 @@ Weaknesses
 * The synthesis estimate of the full slice meets 2.78 ns with 57 ps to
   spare (``make synth``); before repair of wide nets the worst slack is
   -391 ps, so layout may find violations.
-* A clean-only maintenance command takes write-back buffer entries charged
-  to class 0, so a large clean can make class 0's own dirty evictions wait.
+* The maintenance engine takes ``wbb_valid`` as the set of buffer entries
+  that still owe a B. An entry can now stay valid after its B while a copy or
+  a lookup holds it, and if the engine's snapshot falls in that window it
+  waits for a B that has already come. The buffer offers ``wbb_unacked``
+  (entries without their B) for the snapshot, which the engine does not use
+  yet.
 * The learning unit's histogram walk was exercised with walks of up to about
   48 bins; a full 64-bin walk does not happen with four sampler entries per
   row.

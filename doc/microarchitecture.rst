@@ -24,10 +24,12 @@ Module             Owns
 ``atc_tagpipe``    S1 to S3, tag RAM, state RAM, same-set forwarding, S3
                    decision, the replacement engine ``atc_repl``
 ``atc_mshr``       32 MSHRs, address CAM, pending-way masks, line buffers with
-                   byte masks, fill requests, install requests, waiter counts
+                   byte masks, fill and copy requests, install requests,
+                   waiter counts, poison table
 ``atc_data``       four data banks with SECDED, stages D1 to D4, data write
                    queue, write-back buffer writes
-``atc_wbb``        write-back buffer (16), its CAM, downstream write requests
+``atc_wbb``        write-back buffer (16), its CAM, downstream write requests,
+                   copies into MSHRs, class caps and maintenance partition
 ``atc_memif``      downstream AR/R/AW/W/B
 ``atc_resp``       per-entry response state, read reorder buffer, copy engine,
                    R and B schedulers
@@ -178,8 +180,11 @@ install's line, way and bypass flag. ``mshr_free_valid``/``mshr_free_idx``
 name an entry that an allocation may take in this cycle, and
 ``mshr_alloc_ok[c]`` says whether class ``c`` may allocate under its quota.
 The write-back buffer answers ``wbb_lk_hit``/``wbb_lk_idx`` (newest entry of
-the line)/``wbb_lk_full``, and offers ``wbb_free_valid``/``wbb_free_idx``
-with ``wbb_alloc_ok[c]`` under the class cap.
+the line)/``wbb_lk_full``, and offers ``wbb_free_valid``/``wbb_free_idx``.
+``wbb_alloc_ok[c]`` says that class ``c`` may take an entry and
+``wbb_maint_ok`` that a maintenance clean may (see the buffer's limits
+below). Both are combinational from the buffer's counts and already include
+a free entry.
 
 Fill and write-back
 ~~~~~~~~~~~~~~~~~~~
@@ -188,9 +193,67 @@ The MSHR file asks for fills on ``fill_req_*`` (valid/ready). The memory
 manager returns beats on ``fill_*`` with the MSHR index, the beat number and
 the response, in any order between MSHRs. Fill beats never overwrite bytes
 that a write merged. The write-back buffer asks for downstream writes on
-``wb_req_*``; the memory manager reads its beats on ``wb_rd_*`` (data one
-cycle after the request) and reports each B on ``wb_done_*``. A bypassed
-write's B is passed on as ``wbb_bdone_*``.
+``wb_req_*``; the memory manager asks for each W beat on ``wb_rd_en``, the
+buffer grants it on ``wb_rd_ready`` and the beat comes one cycle after the
+grant. Each B is reported on ``wb_done_*``. A bypassed write's B is passed on
+as ``wbb_bdone_*``.
+
+An MSHR allocated with ``s3_copy`` is filled from buffer entry
+``s3_copy_idx`` instead of memory. The MSHR file keeps copy requests in
+allocation order in a queue of their own and offers the oldest on
+``wbcp_req_*``. The buffer grants it once the entry's data has been written
+by the data unit (D4 of the operation that took the entry) and returns the
+whole line one cycle later on ``wbcp_valid``/``wbcp_mshr``/``wbcp_data``.
+The MSHR merges it like both fill beats with OKAY, under its write bytes.
+A line that is in the poison table when the copy arrives fails like a
+failed fill, because the data unit reports a poisoned victim only in D4,
+after an MSHR allocated right behind the eviction has passed S3.
+
+The buffer RAM has one read port for the W beats and the copies. When both
+ask in one cycle the side that was not granted last wins, so a waiting
+request is granted in the next cycle at the latest. For example, a stream of
+copies of one entry under a stalled W channel still lets every W beat out
+within two cycles of its request.
+
+Write-back buffer entries
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry is taken in S3 (``s3_wbb_idx``) by a dirty victim, a maintenance
+clean or a bypassed write, loaded by the data unit on ``wbb_wr_*`` and
+offered downstream oldest first, never while an older entry of its line
+waits for its B. After its B the entry stays in the CAM, so that a miss can
+still copy it, until nothing needs it:
+
+* no copy from it is waiting for the read port,
+* no copy is being allocated from it in S3,
+* no read or write in S2 that missed in the tags (``s2_tag_hit`` low) holds
+  its line, and no such request is in S3 unless S3 made it a hit.
+
+A lookup that hits in a way ignores the entry, so a cleaned line that is
+read every cycle does not keep its entry. The buffer registers the issue
+(``iss_valid``, ``iss_op``) to know what sits in S2. One entry leaves a
+cycle, the lowest first. An entry with nothing holding it leaves in the
+cycle of its B. ``wbb_valid`` falls and ``wbb_freed`` pulses in the first
+cycle the entry is out of the CAM. ``wbb_unacked`` marks the entries that
+still wait for their B, which is the set the maintenance done rule needs,
+since ``wbb_valid`` may now stay high after a B.
+
+Each entry is charged to maintenance when its S3 operation is ``OP_MAINT``
+and to ``s3_cls`` otherwise. The limits are checked against the counts of
+entries in the CAM:
+
+====================  =========================================================
+Answer                Condition
+====================  =========================================================
+``wbb_alloc_ok[c]``   a free entry, class ``c`` holds fewer than ``WB_CAP``,
+                      and all classes together hold fewer than
+                      ``16 - WB_MAINT``
+``wbb_maint_ok``      a free entry, and maintenance holds fewer than
+                      ``WB_MAINT``
+====================  =========================================================
+
+A lowered limit takes no entry away. The count stays above it until enough
+entries leave.
 
 Maintenance
 ~~~~~~~~~~~

@@ -157,18 +157,21 @@ Property               Meaning
 Write-back buffer
 ~~~~~~~~~~~~~~~~~
 
-``atc_wbb`` has no size parameter, so it is checked at its real 16 entries
-with a bounded proof (BMC) of depth 5 from reset. Line addresses are
-restricted to four lines, which still makes same-line pairs and chains, and
-the buffer RAM is replaced by a stand-in with free read data
-(``atc_ram_1r1w_free.sv``), because no property reads the data.
+``atc_wbb`` takes its entry count and line address width as parameters, so
+the proof runs at 4 entries and 4 lines (2-bit line addresses), which still
+makes same-line pairs and chains. Two classes are enough to tell a class's
+own entries from the others (``s3_cls`` is 0 or 1). The buffer RAM is
+replaced by a stand-in with free read data (``atc_ram_1r1w_free.sv``)
+because no property reads the data, and the data inputs are tied to zero.
+The copy data itself is checked in simulation by ``atc_wbb_chk``.
 
-An unbounded proof was tried and did not close. Every issue property depends
-on the age order being total, because the unit ORs the indices of its picks.
-With that written as a lemma (antisymmetric and transitive on the 16 valid
-entries, or as distinct ranks) the induction step ran past 8 minutes with
-both bitwuzla and yices, and abc pdr did not converge in 10 minutes. A
-parameter for the entry count would allow the unbounded proof at 4 entries.
+The ghost keeps every entry's line, age order, issue, B and copy state, and
+the requests in S2 and S3 that missed in the tags. It frees entries by the
+release rule itself (one a cycle, lowest first), so ``wp_release`` states
+both that no entry leaves early and that none stays longer than the rule
+allows. abc pdr proves every property unbounded without added lemmas. The
+bounded check (depth 9 from reset) reaches past step 7, where the cover task
+first retires the younger entry of a same-line pair.
 
 =====================  ======================================================
 Property               Meaning
@@ -183,11 +186,32 @@ Property               Meaning
 ``wp_free``            The free index is an entry that is not valid
 ``wp_lookup_hit``      The S2 lookup hits exactly when a valid entry holds
                        the line
-``wp_lookup_newest``   A lookup returns the newest entry of the line
+``wp_lookup_newest``   A lookup returns the newest entry of the line and
+                       whether it holds a whole line
+``wp_release``         The valid entries are exactly the ghost's: an entry
+                       leaves only after its B, with no copy waiting or
+                       starting and no tag-missing lookup of its line in S2
+                       or S3, and then it leaves
+``wp_copy_loaded``     A copy is granted only once the entry's data is
+                       written
+``wp_port_one``        The read port grants one side a cycle
+``wp_port_beat``       A W beat is granted only when asked for
+``wp_port_work``       The read port grants someone whenever a side asks
+``wp_copy_fair``       A copy refused while it could go is granted next cycle
+``wp_beat_fair``       A W beat refused is granted next cycle
+``wp_class_ok``        ``wbb_alloc_ok`` of the S3 class is exactly the cap
+                       and partition rule
+``wp_maint_ok``        ``wbb_maint_ok`` is exactly the partition rule
 ``wp_alloc_free``      Assumed: S3 takes only a free entry
 ``wp_data_once``       Assumed: the data unit writes each entry once, after
                        it is taken
-``wp_b_issued``        Assumed: a B arrives only for an entry that was sent
+``wp_b_issued``        Assumed: a B arrives once, only for an entry that was
+                       sent
+``wp_copy_whole``      Assumed: S3 copies only from a valid whole entry with
+                       no copy waiting
+``wp_copy_asked``      Assumed: the MSHR file asks only for copies S3 started
+``wp_copy_held``       Assumed: a refused copy request stays until granted
+``wp_beat_held``       Assumed: a refused W beat read stays until granted
 =====================  ======================================================
 
 Results
@@ -202,18 +226,18 @@ File           Task   Kind                                 Result   Time
 =============  =====  ===================================  =======  ======
 fe_order.sby   prove  k-induction, depth 3, unbounded      PASS     6 s
 fe_order.sby   cover  both cover statements, depth 16      PASS     5 s
-wbb.sby        bmc    bounded, depth 5 from reset          PASS     54 s
-wbb.sby        cover  same-line pair held back, depth 7    PASS     234 s
+wbb.sby        bmc    bounded, depth 9 from reset          PASS     60 s
+wbb.sby        cover  pair retired, copy after B, <= 10    PASS     6 s
+wbb.sby        prove  abc pdr, unbounded                   PASS     54 s
 =============  =====  ===================================  =======  ======
 
-The write-back buffer check is still too shallow to say much about line
-order. Its cover statement (an entry offered while a loaded entry of another
-line waits behind an older one of its own) is reached only at step 5, so the
-depth 5 bounded check ends before such a pair forms, and a copy of
-``atc_wbb`` with the wait check taken out of ``issuable`` passed that task
-in an earlier run. The cover task stops after 300 s and took 234 s here and
-268 s (a failure) on a busier machine, so it is listed in the known issues.
-The same properties run on every cycle of every test in simulation.
+The three write-back buffer rows were measured on the buffer's branch by
+running its sby tasks directly, not in a CI run. The cover task reaches a
+copy granted after its entry's B at step 6 and the retirement of the younger
+entry of a same-line pair at step 7. Two faults put into a copy of
+``atc_wbb`` were both found by the unbounded proof: the same-line wait taken
+out of ``issuable`` (``wp_line_order`` fails at step 5) and a waiting copy
+no longer holding its entry (``wp_release`` fails at step 7).
 
 Not proved
 ~~~~~~~~~~
