@@ -211,9 +211,10 @@ after an MSHR allocated right behind the eviction has passed S3.
 
 The buffer RAM has one read port for the W beats and the copies. When both
 ask in one cycle the side that was not granted last wins, so a waiting
-request is granted in the next cycle at the latest. For example, a stream of
-copies of one entry under a stalled W channel still lets every W beat out
-within two cycles of its request.
+request is granted in the next cycle at the latest. For example, while
+several MSHRs copy from loaded entries and a write-back sends its two W
+beats, the grants alternate copy, beat, copy, beat, so neither side waits
+more than one cycle.
 
 Write-back buffer entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~
