@@ -46,7 +46,7 @@ module atc_maint #(
     input wire [ 2:0] s3_kind,
 
     // Write-back buffer entries and their B
-    input wire [15:0] wbb_valid,
+    input wire [15:0] wbb_unacked,
     input wire        wb_done_valid,
     input wire [ 3:0] wb_done_idx
 );
@@ -184,7 +184,7 @@ module atc_maint #(
     // S3, so it holds every entry that lookup created.
     if (busy_reg && !drain_reg && !lookups_left) begin
       drain_next = 1'b1;
-      owed_next  = wbb_valid & ~done_mask;
+      owed_next  = wbb_unacked & ~done_mask;
     end
     if (maint_done) begin
       busy_next  = 1'b0;
