@@ -18,13 +18,17 @@ module atc_learn #(
     input  wire            s3_valid,
     input  wire [     2:0] s3_op,
     input  wire [     3:0] s3_cls,
+    // Only the set and the low tag bits reach the sampler
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [    38:0] s3_laddr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [     2:0] s3_kind,
     input  wire            s3_draw,
     output wire [    15:0] lrn_psel_msb,
     output wire [    15:0] lrn_brrip_hit,
     output wire [    15:0] lrn_pdp_age,
-    output wire [16*7-1:0] lrn_pd
+    output wire [16*7-1:0] lrn_pd,
+    output wire            lrn_init_busy
 );
 
   // Only part of the shared constants is used here
@@ -34,6 +38,7 @@ module atc_learn #(
 
   localparam LEADER_W = SET_W - 5;
   localparam SAMPLE_W = 5;
+  localparam PTAG_W = 12;
   localparam PSEL_W = 10;
   localparam [PSEL_W-1:0] PSEL_RESET = 10'd512;
   localparam [PSEL_W-1:0] PSEL_MAX = 10'd1023;
@@ -134,6 +139,7 @@ module atc_learn #(
   wire                          srrip_leader;
   wire                          brrip_leader;
   wire                          sampled;
+  wire                          sample_access;
   wire                          sample;
   reg     [        CLASSES-1:0] epoch_at_end;
   wire                          epoch_last;
@@ -151,6 +157,7 @@ module atc_learn #(
   wire    [           PD_W-1:0] done_pd;
   wire                          empty_valid;
   wire    [                3:0] empty_cls;
+  wire                          samp_busy;
 
   reg     [         PSEL_W-1:0] psel;
   reg     [         LFSR_W-1:0] lfsr;
@@ -158,12 +165,17 @@ module atc_learn #(
 
   // S3 decode
   assign set = s3_laddr[SET_W-1:0];
-  assign lookup = s3_valid & ((s3_op == OP_READ) | (s3_op == OP_WRITE)) & (s3_kind != KIND_RETURN);
+  assign lookup = s3_valid & ((s3_op == OP_READ) | (s3_op == OP_WRITE)) & (s3_kind <= KIND_BYPASS);
   assign miss = lookup & (s3_kind != KIND_HIT);
   assign srrip_leader = (set[LEADER_W-1:0] == set[SET_W-1:5]);
   assign brrip_leader = (set[LEADER_W-1:0] == ~set[SET_W-1:5]);
   assign sampled = (set[SET_W-6:0] == {(SET_W - 5) {1'b0}});
-  assign sample = lookup & sampled & (cfg_policy == POLICY_PDP);
+  assign sample_access = lookup & sampled & (cfg_policy == POLICY_PDP);
+
+  // The port is closed while the histories are cleared, so nothing should
+  // arrive then. If something does, it is dropped rather than fight the sweep
+  // for the write port.
+  assign sample = sample_access & ~samp_busy;
 
   // Epoch ends are compared for every class from the counters alone, so
   // that S3 only selects one flag
@@ -244,16 +256,14 @@ module atc_learn #(
     end
   end
 
-  atc_learn_sampler #(
-      .SET_W(SET_W)
-  ) u_sampler (
+  atc_learn_sampler u_sampler (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (lrn_clear),
       .in_valid  (sample),
       .in_cls    (s3_cls),
       .in_row_set(set[SET_W-1-:SAMPLE_W]),
-      .in_tag    (s3_laddr[LADDR_W-1:SET_W]),
+      .in_ptag   (s3_laddr[SET_W+:PTAG_W]),
       .in_buf    (rec_buf_reg[s3_cls]),
       .in_last   (epoch_last),
       .out_valid (samp_valid),
@@ -261,7 +271,8 @@ module atc_learn #(
       .out_buf   (samp_buf),
       .out_last  (samp_last),
       .out_reuse (samp_reuse),
-      .out_bin   (samp_bin)
+      .out_bin   (samp_bin),
+      .busy      (samp_busy)
   );
 
   atc_learn_hist u_hist (
@@ -283,6 +294,8 @@ module atc_learn #(
   );
 
   // Outputs
+  assign lrn_init_busy = samp_busy;
+
   genvar g;
   generate
     for (g = 0; g < CLASSES; g = g + 1) begin : g_out

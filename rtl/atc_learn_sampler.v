@@ -1,31 +1,33 @@
-// Reuse-distance sampler of PDP learning. A sampled access reads its
-// (sampled set, class) row in P1, and in P2 we compare the line against the
-// row's four entries in parallel, work out the reuse distance and write the
-// row back. Entries are kept in recency order, so the oldest one is always
-// the last and a new line simply shifts the row down.
+// Reuse-distance sampler of PDP learning. Each (sampled set, class) pair owns
+// one RAM row with an access count and 16 slots of partial tag and count. A
+// sampled access reads its row in P1, P2 registers the row with the two
+// younger writes forwarded into it, and P3 compares all slots at once, finds
+// the reuse distance and writes the row back. After reset and on clear a
+// counter of its own writes every row empty, one a cycle.
 
-module atc_learn_sampler #(
-    parameter SET_W = 10
-) (
+module atc_learn_sampler (
     input wire clk,
     input wire rst_n,
     input wire clear,
 
     // Sampled access, registered at the end of S3
-    input wire              in_valid,
-    input wire [       3:0] in_cls,
-    input wire [       4:0] in_row_set,
-    input wire [38-SET_W:0] in_tag,
-    input wire              in_buf,
-    input wire              in_last,
+    input wire        in_valid,
+    input wire [ 3:0] in_cls,
+    input wire [ 4:0] in_row_set,
+    input wire [11:0] in_ptag,
+    input wire        in_buf,
+    input wire        in_last,
 
-    // Outcome in P2
+    // Outcome in P3
     output wire       out_valid,
     output wire [3:0] out_cls,
     output wire       out_buf,
     output wire       out_last,
     output wire       out_reuse,
-    output wire [5:0] out_bin
+    output wire [5:0] out_bin,
+
+    // Rows still being cleared
+    output wire busy
 );
 
   // Only part of the shared constants is used here
@@ -33,29 +35,34 @@ module atc_learn_sampler #(
   `include "atc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam TAG_W = LADDR_W - SET_W;
   localparam SAMPLE_W = 5;
   localparam ROW_ADDR_W = SAMPLE_W + CLS_W;
   localparam ROWS = 1 << ROW_ADDR_W;
+  localparam [ROW_ADDR_W-1:0] LAST_ROW = ROWS - 1;
+  localparam PTAG_W = 12;
   localparam COUNT_W = 8;
-  localparam ENTRIES = 4;
-  localparam ENTRY_W = 1 + TAG_W + COUNT_W;
-  localparam ROW_W = COUNT_W + ENTRIES * ENTRY_W;
+  localparam SLOTS = 16;
+  localparam SLOT_IDX_W = 4;
+  localparam SLOT_W = 1 + PTAG_W + COUNT_W;
+  localparam ROW_W = SLOTS * SLOT_W + COUNT_W;
   localparam BIN_W = 6;
-  localparam [COUNT_W-1:0] FAR = 8'd64;
 
-  // Entry fields
-  localparam E_COUNT_LSB = 0;
-  localparam E_TAG_LSB = COUNT_W;
-  localparam E_VALID = COUNT_W + TAG_W;
+  // One access in four is sampled, into the slot named by count bits [5:2]
+  localparam SAMPLE_SHIFT = 2;
+
+  // Row fields
+  localparam ROW_COUNT_LSB = SLOTS * SLOT_W;
+  localparam S_COUNT_LSB = 0;
+  localparam S_PTAG_LSB = COUNT_W;
+  localparam S_VALID = COUNT_W + PTAG_W;
 
   // P1
   reg                      p1_valid_reg;
   reg                      p1_valid_next;
   reg     [ROW_ADDR_W-1:0] p1_addr_reg;
   reg     [ROW_ADDR_W-1:0] p1_addr_next;
-  reg     [     TAG_W-1:0] p1_tag_reg;
-  reg     [     TAG_W-1:0] p1_tag_next;
+  reg     [    PTAG_W-1:0] p1_ptag_reg;
+  reg     [    PTAG_W-1:0] p1_ptag_next;
   reg                      p1_buf_reg;
   reg                      p1_buf_next;
   reg                      p1_last_reg;
@@ -66,37 +73,62 @@ module atc_learn_sampler #(
   reg                      p2_valid_next;
   reg     [ROW_ADDR_W-1:0] p2_addr_reg;
   reg     [ROW_ADDR_W-1:0] p2_addr_next;
-  reg     [     TAG_W-1:0] p2_tag_reg;
-  reg     [     TAG_W-1:0] p2_tag_next;
+  reg     [    PTAG_W-1:0] p2_ptag_reg;
+  reg     [    PTAG_W-1:0] p2_ptag_next;
   reg                      p2_buf_reg;
   reg                      p2_buf_next;
   reg                      p2_last_reg;
   reg                      p2_last_next;
-  reg                      p2_row_valid_reg;
-  reg                      p2_row_valid_next;
-  reg                      p2_fwd_reg;
-  reg                      p2_fwd_next;
+  reg                      p2_fwd_new_reg;
+  reg                      p2_fwd_new_next;
+  reg                      p2_fwd_last_reg;
+  reg                      p2_fwd_last_next;
 
-  // Row written in the previous cycle
+  // P3
+  reg                      p3_valid_reg;
+  reg                      p3_valid_next;
+  reg     [ROW_ADDR_W-1:0] p3_addr_reg;
+  reg     [ROW_ADDR_W-1:0] p3_addr_next;
+  reg     [    PTAG_W-1:0] p3_ptag_reg;
+  reg     [    PTAG_W-1:0] p3_ptag_next;
+  reg                      p3_buf_reg;
+  reg                      p3_buf_next;
+  reg                      p3_last_reg;
+  reg                      p3_last_next;
+  reg     [     ROW_W-1:0] p3_row_reg;
+  reg     [     ROW_W-1:0] p3_row_next;
+
+  // Row written by P3 in the previous cycle
   reg     [     ROW_W-1:0] last_row_reg;
   reg     [     ROW_W-1:0] last_row_next;
 
-  // Rows written since the last clear
-  reg     [      ROWS-1:0] row_valid_reg;
-  reg     [      ROWS-1:0] row_valid_next;
+  // Clear sweep
+  reg                      clear_busy_reg;
+  reg                      clear_busy_next;
+  reg     [ROW_ADDR_W-1:0] clear_row_reg;
+  reg     [ROW_ADDR_W-1:0] clear_row_next;
 
   wire    [     ROW_W-1:0] ram_rd_data;
-  reg     [     ROW_W-1:0] row_old;
+  wire                     ram_wr_en;
+  wire    [ROW_ADDR_W-1:0] ram_wr_addr;
+  wire    [     ROW_W-1:0] ram_wr_data;
+
+  reg     [   COUNT_W-1:0] count_old;
   reg     [   COUNT_W-1:0] count_new;
-  reg     [   ENTRIES-1:0] match;
-  reg     [   ENTRIES-1:0] older;
-  reg                      hit;
-  reg     [   COUNT_W-1:0] hit_count;
-  reg     [   COUNT_W-1:0] distance;
+  reg     [SLOT_IDX_W-1:0] newest;
+  reg     [     SLOTS-1:0] match;
+  reg     [     SLOTS-1:0] take;
+  reg     [SLOT_IDX_W-1:0] age;
+  reg     [SLOT_IDX_W-1:0] age_other;
+  reg                      newer_match;
+  reg                      reuse;
+  reg     [     BIN_W-1:0] taken_count;
   reg     [     BIN_W-1:0] bin;
+  reg                      insert;
   reg     [     ROW_W-1:0] row_new;
-  reg     [   ENTRY_W-1:0] entry;
-  integer                  i;
+  reg     [    SLOT_W-1:0] slot;
+  integer                  j;
+  integer                  k;
 
   atc_ram_1r1w #(
       .DEPTH (ROWS),
@@ -107,121 +139,151 @@ module atc_learn_sampler #(
       .rd_en  (p1_valid_reg),
       .rd_addr(p1_addr_reg),
       .rd_data(ram_rd_data),
-      .wr_en  (p2_valid_reg),
-      .wr_addr(p2_addr_reg),
-      .wr_data(row_new)
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data)
   );
 
-  // P1 capture and RAM read
+  // P1 capture, RAM read and forward selects
   always @* begin
     p1_valid_next = in_valid;
     p1_addr_next = {in_row_set, in_cls};
-    p1_tag_next = in_tag;
+    p1_ptag_next = in_ptag;
     p1_buf_next = in_buf;
     p1_last_next = in_last;
 
     p2_valid_next = p1_valid_reg;
     p2_addr_next = p1_addr_reg;
-    p2_tag_next = p1_tag_reg;
+    p2_ptag_next = p1_ptag_reg;
     p2_buf_next = p1_buf_reg;
     p2_last_next = p1_last_reg;
-    p2_row_valid_next = row_valid_reg[p1_addr_reg];
 
-    // The RAM returns the old row when P2 writes the row that P1 reads
-    p2_fwd_next = p2_valid_reg & (p2_addr_reg == p1_addr_reg);
+    // The RAM read misses the writes of P3 in this cycle and the next, so we
+    // note now which of the two P2 has to take instead
+    p2_fwd_new_next = p2_valid_reg & (p2_addr_reg == p1_addr_reg);
+    p2_fwd_last_next = p3_valid_reg & (p3_addr_reg == p1_addr_reg);
   end
 
-  // P2 compare
+  // P2 row capture
   always @* begin
-    if (p2_fwd_reg) begin
-      row_old = last_row_reg;
-    end else if (p2_row_valid_reg) begin
-      row_old = ram_rd_data;
+    p3_valid_next = p2_valid_reg;
+    p3_addr_next  = p2_addr_reg;
+    p3_ptag_next  = p2_ptag_reg;
+    p3_buf_next   = p2_buf_reg;
+    p3_last_next  = p2_last_reg;
+
+    if (p2_fwd_new_reg) begin
+      p3_row_next = row_new;
+    end else if (p2_fwd_last_reg) begin
+      p3_row_next = last_row_reg;
     end else begin
-      row_old = {ROW_W{1'b0}};
+      p3_row_next = ram_rd_data;
+    end
+  end
+
+  // P3 compare
+  always @* begin
+    count_old = p3_row_reg[ROW_COUNT_LSB+:COUNT_W];
+    count_new = count_old + 1'b1;
+    newest = count_old[SAMPLE_SHIFT+:SLOT_IDX_W];
+
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      slot = p3_row_reg[j*SLOT_W+:SLOT_W];
+      match[j] = slot[S_VALID] & (slot[S_PTAG_LSB+:PTAG_W] == p3_ptag_reg);
+    end
+    reuse = |match;
+
+    // Slots are written in index order, so slot newest - a is a samples old.
+    // A match is taken unless a younger slot matches too.
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      age = newest - j[SLOT_IDX_W-1:0];
+      newer_match = 1'b0;
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        age_other = newest - k[SLOT_IDX_W-1:0];
+        if (age_other < age) begin
+          newer_match = newer_match | match[k];
+        end
+      end
+      take[j] = match[j] & ~newer_match;
     end
 
-    count_new = row_old[ROW_W-1-:COUNT_W] + 1'b1;
-
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      entry = row_old[i*ENTRY_W+:ENTRY_W];
-      match[i] = entry[E_VALID] & (entry[E_TAG_LSB+:TAG_W] == p2_tag_reg);
+    // Distances run from 1 to 64, so bin d - 1 = n - n_slot fits in six bits
+    taken_count = {BIN_W{1'b0}};
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      taken_count = taken_count | ({BIN_W{take[j]}} & p3_row_reg[j*SLOT_W+S_COUNT_LSB+:BIN_W]);
     end
-    hit = |match;
+    bin = count_old[BIN_W-1:0] - taken_count;
 
-    hit_count = {COUNT_W{1'b0}};
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (match[i]) begin
-        hit_count = row_old[i*ENTRY_W+E_COUNT_LSB+:COUNT_W];
+    // Row write-back
+    insert = (count_new[SAMPLE_SHIFT-1:0] == {SAMPLE_SHIFT{1'b0}});
+    row_new = p3_row_reg;
+    row_new[ROW_COUNT_LSB+:COUNT_W] = count_new;
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      if (take[j]) begin
+        row_new[j*SLOT_W+S_VALID] = 1'b0;
+      end
+      if (insert && count_new[SAMPLE_SHIFT+:SLOT_IDX_W] == j[SLOT_IDX_W-1:0]) begin
+        row_new[j*SLOT_W+:SLOT_W] = {1'b1, p3_ptag_reg, count_new};
       end
     end
-
-    // A difference of zero is a distance of 256
-    distance = count_new - hit_count;
-    if (distance == {COUNT_W{1'b0}} || distance >= FAR) begin
-      bin = {BIN_W{1'b1}};
-    end else begin
-      bin = distance[BIN_W-1:0] - 1'b1;
-    end
-
-    // Entry i keeps its place when the hit lies above it
-    older[0] = 1'b0;
-    for (i = 1; i < ENTRIES; i = i + 1) begin
-      older[i] = older[i-1] | match[i-1];
-    end
-
-    row_new = row_old;
-    row_new[ROW_W-1-:COUNT_W] = count_new;
-    row_new[0+:ENTRY_W] = {1'b1, p2_tag_reg, count_new};
-    for (i = 1; i < ENTRIES; i = i + 1) begin
-      if (!(hit && older[i])) begin
-        row_new[i*ENTRY_W+:ENTRY_W] = row_old[(i-1)*ENTRY_W+:ENTRY_W];
-      end
-    end
+    last_row_next = row_new;
   end
 
+  // Clear sweep, one row a cycle
   always @* begin
-    last_row_next  = row_new;
-    row_valid_next = row_valid_reg;
-    if (p2_valid_reg) begin
-      row_valid_next[p2_addr_reg] = 1'b1;
-    end
+    clear_row_next  = clear_row_reg + 1'b1;
+    clear_busy_next = clear_busy_reg & (clear_row_reg != LAST_ROW);
   end
 
-  assign out_valid = p2_valid_reg;
-  assign out_cls   = p2_addr_reg[CLS_W-1:0];
-  assign out_buf   = p2_buf_reg;
-  assign out_last  = p2_last_reg;
-  assign out_reuse = hit;
-  assign out_bin   = bin;
+  // Accesses never overlap the sweep, because the port stays closed
+  assign ram_wr_en = p3_valid_reg | clear_busy_reg;
+  assign ram_wr_addr = clear_busy_reg ? clear_row_reg : p3_addr_reg;
+  assign ram_wr_data = clear_busy_reg ? {ROW_W{1'b0}} : row_new;
+
+  assign out_valid = p3_valid_reg;
+  assign out_cls = p3_addr_reg[CLS_W-1:0];
+  assign out_buf = p3_buf_reg;
+  assign out_last = p3_last_reg;
+  assign out_reuse = reuse;
+  assign out_bin = bin;
+  assign busy = clear_busy_reg;
 
   // Control flops
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       p1_valid_reg <= 1'b0;
       p2_valid_reg <= 1'b0;
-      p2_row_valid_reg <= 1'b0;
-      p2_fwd_reg <= 1'b0;
-      row_valid_reg <= {ROWS{1'b0}};
+      p2_fwd_new_reg <= 1'b0;
+      p2_fwd_last_reg <= 1'b0;
+      p3_valid_reg <= 1'b0;
+      clear_busy_reg <= 1'b1;
+      clear_row_reg <= {ROW_ADDR_W{1'b0}};
     end else begin
       p1_valid_reg <= p1_valid_next;
       p2_valid_reg <= p2_valid_next;
-      p2_row_valid_reg <= p2_row_valid_next;
-      p2_fwd_reg <= p2_fwd_next;
-      row_valid_reg <= row_valid_next;
+      p2_fwd_new_reg <= p2_fwd_new_next;
+      p2_fwd_last_reg <= p2_fwd_last_next;
+      p3_valid_reg <= p3_valid_next;
+      clear_busy_reg <= clear_busy_next;
+      clear_row_reg <= clear_row_next;
     end
   end
 
   // Datapath flops
   always @(posedge clk) begin
     p1_addr_reg  <= p1_addr_next;
-    p1_tag_reg   <= p1_tag_next;
+    p1_ptag_reg  <= p1_ptag_next;
     p1_buf_reg   <= p1_buf_next;
     p1_last_reg  <= p1_last_next;
     p2_addr_reg  <= p2_addr_next;
-    p2_tag_reg   <= p2_tag_next;
+    p2_ptag_reg  <= p2_ptag_next;
     p2_buf_reg   <= p2_buf_next;
     p2_last_reg  <= p2_last_next;
+    p3_addr_reg  <= p3_addr_next;
+    p3_ptag_reg  <= p3_ptag_next;
+    p3_buf_reg   <= p3_buf_next;
+    p3_last_reg  <= p3_last_next;
+    p3_row_reg   <= p3_row_next;
     last_row_reg <= last_row_next;
   end
 

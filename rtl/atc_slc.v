@@ -375,9 +375,6 @@ module atc_slc #(
   assign cfg_wr_max = {CLASSES{6'd32}};
   assign cfg_wb_maint = 5'd2;
 
-  // Sampler history clear, learning
-  assign lrn_init_busy = 1'b0;
-
   // Park and replay outcome, tag pipeline
   assign s3_park = 1'b0;
   assign s3_replay = 1'b0;
@@ -549,7 +546,8 @@ module atc_slc #(
       .lrn_psel_msb (lrn_psel_msb),
       .lrn_brrip_hit(lrn_brrip_hit),
       .lrn_pdp_age  (lrn_pdp_age),
-      .lrn_pd       (lrn_pd)
+      .lrn_pd       (lrn_pd),
+      .lrn_init_busy(lrn_init_busy)
   );
 
   // MSHR file

@@ -13,13 +13,22 @@ module atc_learn_chk (
     input logic [  3:0] s3_cls,
     input logic [ 15:0] walk_open_reg,
 
+    input logic sample_access,
+    input logic lrn_init_busy,
+
     // Sampler
-    input logic       samp_p1_valid,
-    input logic [8:0] samp_p1_addr,
-    input logic       samp_p2_valid,
-    input logic [8:0] samp_p2_addr,
-    input logic       samp_p2_fwd,
-    input logic [3:0] samp_match,
+    input logic         samp_in_valid,
+    input logic [  8:0] samp_in_addr,
+    input logic         samp_p1_valid,
+    input logic [  8:0] samp_p1_addr,
+    input logic         samp_p3_valid,
+    input logic [  8:0] samp_p3_addr,
+    input logic [343:0] samp_p3_row,
+    input logic [ 15:0] samp_match,
+    input logic         samp_wr_en,
+    input logic [  8:0] samp_wr_addr,
+    input logic [343:0] samp_wr_data,
+    input logic         samp_busy,
 
     // Histograms and walk
     input logic        hist_h1_valid,
@@ -45,6 +54,10 @@ module atc_learn_chk (
   localparam PSEL_W = 10;
   localparam LFSR_W = 16;
   localparam PD_W = 7;
+  localparam ROWS = 512;
+  localparam ROW_W = 344;
+  localparam ROW_COUNT_LSB = 336;
+  localparam COUNT_W = 8;
 
   logic past_valid;
 
@@ -90,16 +103,89 @@ module atc_learn_chk (
     sample && epoch_last && !lrn_clear |-> !walk_open_reg[s3_cls])
   else $error("class %0d closed an epoch before its previous walk finished", s3_cls);
 
-  // Sampler row forwarding
+  // Shadow of the history RAM, written with whatever the RAM is written with
+  logic [ROW_W-1:0] shadow          [ROWS];
+  logic [ ROWS-1:0] shadow_known;
+  logic [ ROWS-1:0] cleared;
+  logic             past_busy;
+  logic [ROW_W-1:0] shadow_p3;
+  logic             shadow_p3_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_known <= '0;
+    end else if (samp_wr_en) begin
+      shadow_known[samp_wr_addr] <= 1'b1;
+    end
+    if (samp_wr_en) begin
+      shadow[samp_wr_addr] <= samp_wr_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    past_busy <= samp_busy;
+    if (!rst_n || lrn_clear) begin
+      cleared <= '0;
+    end else if (samp_busy && samp_wr_en) begin
+      cleared[samp_wr_addr] <= 1'b1;
+    end
+  end
+
+  assign shadow_p3 = shadow[samp_p3_addr];
+  assign shadow_p3_known = shadow_known[samp_p3_addr];
+
+  // Every sampled access reaches P3 two cycles after P1 and writes its own
+  // row there, and nothing else reaches P3
+  a_samp_enter :
+  assert property (@(posedge clk) disable iff (!rst_n || lrn_clear)
+    samp_in_valid |=> samp_p1_valid && samp_p1_addr == $past(
+      samp_in_addr
+  ))
+  else $error("sampled access did not enter the sampler");
+
+  a_samp_no_loss :
+  assert property (@(posedge clk) disable iff (!rst_n || lrn_clear)
+    samp_p1_valid |-> ##2 samp_p3_valid && samp_p3_addr == $past(
+      samp_p1_addr, 2
+  ))
+  else $error("sampled access lost between P1 and P3");
+
+  a_samp_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && samp_p3_valid |-> $past(
+      samp_p1_valid, 2
+  ))
+  else $error("sampler P3 holds an access that never entered");
+
+  a_samp_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    samp_p3_valid |-> samp_wr_en && samp_wr_addr == samp_p3_addr && !samp_busy &&
+    samp_wr_data[ROW_COUNT_LSB+:COUNT_W] == samp_p3_row[ROW_COUNT_LSB+:COUNT_W] + 8'd1)
+  else $error("sampled access did not write its row back");
+
+  // P3 must see the newest content of its row, whichever cycle wrote it
   a_samp_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-    samp_p1_valid && samp_p2_valid && samp_p1_addr == samp_p2_addr && !lrn_clear |=>
-    samp_p2_valid && samp_p2_fwd)
-  else $error("sampler row read behind its own write was not forwarded");
+    samp_p3_valid |-> shadow_p3_known && samp_p3_row == shadow_p3)
+  else $error("sampler row %0d in P3 is not the newest written", samp_p3_addr);
 
   a_samp_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) samp_p2_valid |-> $onehot0(samp_match))
-  else $error("one line held twice in a sampler row");
+  assert property (@(posedge clk) disable iff (!rst_n) samp_p3_valid |-> $onehot0(samp_match))
+  else $error("partial tag held in two slots of one sampler row");
+
+  // History clear
+  a_clear_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    samp_busy |-> samp_wr_en && samp_wr_data == '0)
+  else $error("sampler clear wrote a non-empty row");
+
+  a_clear_covers :
+  assert property (@(posedge clk) disable iff (!rst_n || lrn_clear)
+    past_valid && past_busy && !samp_busy |-> &cleared)
+  else $error("sampler clear ended with rows not written");
+
+  a_clear_port_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) sample_access |-> !lrn_init_busy)
+  else $error("sampled access while the sampler histories are cleared");
 
   // Histogram forwarding and ports
   a_hist_forward :
@@ -130,12 +216,18 @@ endmodule
 
 bind atc_learn atc_learn_chk u_chk (
     .*,
+    .samp_in_valid   (u_sampler.in_valid),
+    .samp_in_addr    ({u_sampler.in_row_set, u_sampler.in_cls}),
     .samp_p1_valid   (u_sampler.p1_valid_reg),
     .samp_p1_addr    (u_sampler.p1_addr_reg),
-    .samp_p2_valid   (u_sampler.p2_valid_reg),
-    .samp_p2_addr    (u_sampler.p2_addr_reg),
-    .samp_p2_fwd     (u_sampler.p2_fwd_reg),
+    .samp_p3_valid   (u_sampler.p3_valid_reg),
+    .samp_p3_addr    (u_sampler.p3_addr_reg),
+    .samp_p3_row     (u_sampler.p3_row_reg),
     .samp_match      (u_sampler.match),
+    .samp_wr_en      (u_sampler.ram_wr_en),
+    .samp_wr_addr    (u_sampler.ram_wr_addr),
+    .samp_wr_data    (u_sampler.ram_wr_data),
+    .samp_busy       (u_sampler.busy),
     .hist_h1_valid   (u_hist.h1_valid_reg),
     .hist_h1_reuse   (u_hist.h1_reuse_reg),
     .hist_h1_id      (u_hist.h1_id),
