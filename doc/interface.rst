@@ -345,7 +345,9 @@ history: an 8-bit access count ``n`` and 16 slots, each holding a valid bit,
 a 12-bit partial tag and the count at which it was written. The partial tag
 of a line is its line address bits [SET_W+11:SET_W], the low 12 bits of the
 tag. An access is a completed read or write lookup (trace kind 0 to 4) of
-class c in a sampled set. It is handled in three steps:
+class c in a sampled set while ``CTRL.POLICY`` is PDP. Under the other
+policies nothing is sampled, so histories, histograms, epoch counts and
+``PD`` keep their reset values. An access is handled in three steps:
 
 1. The count becomes ``n' = n + 1`` (modulo 256).
 2. The valid slots whose partial tag equals the line's are searched. If one
