@@ -225,6 +225,63 @@ register file returns every learned value to its reset state when the policy
 changes. A policy change also starts a sweep of ``OP_STATE`` rows, which
 rewrite each set's state row and keep its tags.
 
+PDP learning runs behind S3 and never holds it up. A completed lookup of a
+class in a sampled set under PDP is registered at the end of its S3 cycle
+into the sampler (``atc_learn_sampler``), then passes to the histograms
+(``atc_learn_hist``). The sampler keeps one row per sampled set and class in
+a 1R1W RAM of 512 rows, addressed by ``{set[SET_W-1:SET_W-5], class}``. A
+row is 344 bits: the access count ``n`` in bits [343:336] and 16 slots of 21
+bits, slot ``j`` in bits [21j+20:21j] as ``{valid, partial tag, count}``.
+
+=====  ==============================================================
+Cycle  Work
+=====  ==============================================================
+P1     Row read
+P2     Row registered, or replaced by the row that P3 writes in this
+       cycle or wrote in the previous one
+P3     16 partial tags compared, newest match taken and invalidated,
+       bin computed, new sample inserted, row written back
+H1     Histogram bin read in the class's recording buffer
+H2     Bin incremented and written back, epoch closed on its last
+       access
+=====  ==============================================================
+
+The read in P1 cannot see the writes of the two accesses ahead of it, since
+P3 writes in the same cycle as the read and in the cycle after. We compare
+addresses in P1 and register the two select bits, so P2 only has a three-way
+mux in front of its row register. The forwarded row from P3 is the longest
+path into P2, and it ends at a flop, never at the RAM. The compare, the pick,
+the bin subtract and the write-back all sit in P3, which starts from flops.
+The bin goes to the histograms through the H1 register.
+
+Slots are filled in index order at counts that are multiples of four, so
+slot ``n[5:2]`` (with the count before the increment) holds the newest
+sample and slot ``n[5:2] - a`` is ``a`` samples older. A match is taken
+unless a younger slot matches too, which needs no subtract on counts. In a
+history that started cleared, one partial tag is never valid in two slots,
+because every access invalidates its match before it may insert, and the
+checker asserts this. The bin is ``d - 1 = n - n_slot`` with ``d`` from 1 to
+64, so six bits of the subtract are enough. For example, with ``n = 69``
+before the access and a match in slot 15 written at count 60, the reuse
+distance is 10 and bin 9 is incremented. The count becomes 70, which is not
+a multiple of four, so nothing is inserted.
+
+The sampler clears its own RAM. After reset and on ``lrn_clear`` a row
+counter writes one empty row a cycle, 512 cycles in both builds, and
+``lrn_init_busy`` stays high until the last row is written. The register
+file keeps the port closed meanwhile. In the 128 KiB build the set sweep
+ends after 128 cycles, so this counter decides when the slice opens.
+Sampled accesses that still arrive during the clear are dropped and flagged
+by the checker. The histograms need no sweep, because a valid bit per bin
+(2,048 flops) is cleared in one cycle and an unwritten bin reads as zero.
+
+Each class has two histogram buffers. While a class records epoch k + 1 in
+one, the walker reads the frozen epoch k in the other, one bin a cycle from
+distance 1, until the running sum reaches ``COVER/16`` of the epoch's
+reuses, at distance 64 at the latest. The result waits in the class's pending
+register and becomes ``PD`` with the class's last sampled access of epoch
+k + 1. Walks of several classes queue in the order their epochs closed.
+
 Responses
 ~~~~~~~~~
 
@@ -280,3 +337,30 @@ Signal                     From, to         Meaning
 ``wbcp_mshr``,             MSHR file        under the MSHR's write bytes like
 ``wbcp_data``                               both fill beats with OKAY
 =========================  ===============  ===================================
+
+RAMs
+----
+
+Every RAM sits behind ``atc_ram_1r1w`` or ``atc_ram_1rw``. Both have
+registered read data. The 1R1W wrapper returns the old row when one address
+is read and written in the same cycle, so every owner forwards its own
+writes. For synthesis, arrays above 4,096 bits are tiled from the ASAP7 macros
+below and smaller ones stay flops.
+
+===================  =====================  ====  ==========  =========  ======================  ===========
+RAM                  Owner                  Type  SET_W 10    SET_W 7    Macro                   Tiles
+===================  =====================  ====  ==========  =========  ======================  ===========
+Tags                 ``atc_tagpipe``        1R1W  1024 x 496  128 x 544  ``fakeregfile_128x64``  8 x 8, 1 x 9
+Replacement state    ``atc_repl``           1R1W  1024 x 64   128 x 64   ``fakeregfile_128x64``  8 x 1, 1 x 1
+Data, four banks     ``atc_data``           1RW   4096 x 576  512 x 576  ``fakeram7_2048x39``,   2 x 15,
+                                                                         ``fakeram7_256x256``    2 x 3
+Read reorder buffer  ``atc_resp``           1R1W  64 x 512    64 x 512   ``fakeregfile_64x64``   1 x 8
+Write data buffer    ``atc_frontend``       1R1W  32 x 576    32 x 576   ``fakeregfile_32x46``   1 x 13
+Write-back buffer    ``atc_wbb``            1R1W  16 x 576    16 x 576   ``fakeregfile_32x46``   1 x 13
+Sampler history      ``atc_learn_sampler``  1R1W  512 x 344   512 x 344  ``fakeregfile_128x64``  4 x 6
+Histograms (32)      ``atc_learn_hist``     1R1W  64 x 16     64 x 16    none, flops
+===================  =====================  ====  ==========  =========  ======================  ===========
+
+Tiles are given as rows x columns, for SET_W 10 and then SET_W 7 where they
+differ. The sampler history has the same shape in both builds, so it also
+takes 24 macros in the 128 KiB layout build.
