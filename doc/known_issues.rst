@@ -28,6 +28,21 @@ passes, with equal hit counts in all of them.
 * ``isolation.drrip_writes``: same load against a full-line write streamer, p99 above 16 cycles
 * ``isolation.pdp_writes``: same load against a full-line write streamer, p99 above 16 cycles
 
+In the 128 KiB build the sampler histories (512 rows) take longer to clear
+than the set sweep (128 sets). Until the register file keeps the port closed
+while ``lrn_init_busy`` is high, PDP traffic arrives during the clear and the
+learning checker stops the run.
+
+* ``policy_exact.pdp``: sampled access during the history clear after the
+  switch to PDP (``a_clear_port_closed``)
+* ``mode_change``: the same after its switch to PDP
+* ``isolation.pdp_light``: the same, right after the switch to PDP
+* ``isolation.pdp_max30_light``: the same
+* ``isolation.pdp_writes_light``: the same
+
+``isolation.pdp``, ``isolation.pdp_max30`` and ``isolation.pdp_writes``
+(listed above for their latency) were not run against the 16-slot sampler.
+
 Proofs
 ------
 
@@ -84,6 +99,9 @@ Weaknesses
   -391 ps, so layout may find violations.
 * A clean-only maintenance command takes write-back buffer entries charged
   to class 0, so a large clean can make class 0's own dirty evictions wait.
-* The learning unit's histogram walk was exercised with walks of up to about
-  48 bins; a full 64-bin walk does not happen with four sampler entries per
-  row.
+* The learning unit's own testbench (``dv/unit/learn``) still models the
+  earlier four-entry sampler and neither connects ``lrn_init_busy`` nor waits
+  for it, so it fails against the 16-slot sampler until it is rewritten from
+  the specification. Until then the sampler's outcomes, full 64-bin walks and
+  16 walks queued at once are checked only by the top-level PDP tests, whose
+  stimulus does not reach distances above 22.
