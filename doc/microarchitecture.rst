@@ -249,8 +249,8 @@ H2     Bin incremented and written back, epoch closed on its last
 The read in P1 cannot see the writes of the two accesses ahead of it, since
 P3 writes in the same cycle as the read and in the cycle after. We compare
 addresses in P1 and register the two select bits, so P2 only has a three-way
-mux in front of its row register. The forwarded row from P3 is the longest
-path into P2, and it ends at a flop, never at the RAM. The compare, the pick,
+mux in front of its row register. The row forwarded from P3 is the longest
+path into P2, and it ends at that register. The compare, the pick,
 the bin subtract and the write-back all sit in P3, which starts from flops.
 The bin goes to the histograms through the H1 register.
 

@@ -1,9 +1,9 @@
 // Reuse-distance sampler of PDP learning. Each (sampled set, class) pair owns
 // one RAM row with an access count and 16 slots of partial tag and count. A
-// sampled access reads its row in P1, P2 registers the row with the two
-// younger writes forwarded into it, and P3 compares all slots at once, finds
-// the reuse distance and writes the row back. After reset and on clear a
-// counter of its own writes every row empty, one a cycle.
+// sampled access reads its row in P1, P2 registers the row with the writes of
+// the two accesses ahead forwarded into it, and P3 compares all slots at once,
+// finds the reuse distance and writes the row back. After reset and on clear
+// a counter of its own writes every row empty, one a cycle.
 
 module atc_learn_sampler (
     input wire clk,
@@ -231,8 +231,12 @@ module atc_learn_sampler (
 
   // Clear sweep, one row a cycle
   always @* begin
-    clear_row_next  = clear_row_reg + 1'b1;
-    clear_busy_next = clear_busy_reg & (clear_row_reg != LAST_ROW);
+    clear_row_next  = clear_row_reg;
+    clear_busy_next = clear_busy_reg;
+    if (clear_busy_reg) begin
+      clear_row_next  = clear_row_reg + 1'b1;
+      clear_busy_next = (clear_row_reg != LAST_ROW);
+    end
   end
 
   // Accesses never overlap the sweep, because the port stays closed
