@@ -144,12 +144,5 @@ Weaknesses
 * The synthesis estimate of the full slice meets 2.78 ns with 57 ps to
   spare (``make synth``); before repair of wide nets the worst slack is
   -391 ps, so layout may find violations.
-* The learning unit's histogram walk was exercised with walks of up to about
-  48 bins; a full 64-bin walk does not happen with four sampler entries per
-  row.
-* A write of a new ``CTRL.POLICY`` is refused while the init or state sweep
-  or the sampler history clear runs, even with ``CTRL.QUIESCE`` set and the
-  slice idle. The interface specification does not say so yet.
 * The register unit bench (``dv/unit/regs``) is run by hand, like the other
-  unit benches, and not by ``make test``. Until the learning unit drives
-  ``lrn_init_busy``, it is the only test in which that signal goes high.
+  unit benches, and not by ``make test``.

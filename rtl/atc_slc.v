@@ -367,9 +367,6 @@ module atc_slc #(
   assign s_axi_arroom = {CLASSES{accept_en}};
   assign s_axi_awroom = {CLASSES{accept_en}};
 
-  // Sampler history clear, learning
-  assign lrn_init_busy = 1'b0;
-
   // Park and replay outcome, tag pipeline
   assign s3_park = 1'b0;
   assign s3_replay = 1'b0;
@@ -529,7 +526,8 @@ module atc_slc #(
       .lrn_psel_msb (lrn_psel_msb),
       .lrn_brrip_hit(lrn_brrip_hit),
       .lrn_pdp_age  (lrn_pdp_age),
-      .lrn_pd       (lrn_pd)
+      .lrn_pd       (lrn_pd),
+      .lrn_init_busy(lrn_init_busy)
   );
 
   // MSHR file
