@@ -6,6 +6,8 @@ rtl/atc_secded_dec.v
 rtl/atc_fe_order.v
 rtl/atc_fe_classq.v
 rtl/atc_fe_arb.v
+rtl/atc_fe_hold.v
+rtl/atc_fe_quota.v
 rtl/atc_frontend.v
 rtl/atc_repl.v
 rtl/atc_learn_sampler.v

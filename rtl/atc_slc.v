@@ -358,15 +358,10 @@ module atc_slc #(
   // below loses the signals that gain a reader.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_pending_units;
-  assign unused_pending_units = &{1'b0, cfg_rd_reserve, cfg_rd_max, cfg_wr_reserve, cfg_wr_max,
-                                  cfg_wb_maint, lrn_init_busy, s3_park, s3_replay, s3_rpq_idx,
+  assign unused_pending_units = &{1'b0, cfg_wb_maint, lrn_init_busy, s3_park, s3_replay, s3_rpq_idx,
                                   s3_copy, s3_copy_idx, s2_tag_hit, wbcp_req_valid, wbcp_req_mshr,
                                   wbcp_req_wbb, wbcp_req_ready, wbb_maint_ok, wbcp_valid, wbcp_mshr, wbcp_data};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Room outputs, front end
-  assign s_axi_arroom = {CLASSES{accept_en}};
-  assign s_axi_awroom = {CLASSES{accept_en}};
 
   // Tracker quotas and maintenance partition, registers
   assign cfg_rd_reserve = {CLASSES{7'd1}};
@@ -408,14 +403,20 @@ module atc_slc #(
       .rst_n            (rst_n),
       .slice_id         (slice_id),
       .accept_en        (accept_en),
+      .cfg_rd_reserve   (cfg_rd_reserve),
+      .cfg_rd_max       (cfg_rd_max),
+      .cfg_wr_reserve   (cfg_wr_reserve),
+      .cfg_wr_max       (cfg_wr_max),
       .s_axi_arvalid    (s_axi_arvalid),
       .s_axi_arready    (s_axi_arready),
+      .s_axi_arroom     (s_axi_arroom),
       .s_axi_arid       (s_axi_arid),
       .s_axi_araddr     (s_axi_araddr),
       .s_axi_arlen      (s_axi_arlen),
       .s_axi_aruser     (s_axi_aruser),
       .s_axi_awvalid    (s_axi_awvalid),
       .s_axi_awready    (s_axi_awready),
+      .s_axi_awroom     (s_axi_awroom),
       .s_axi_awid       (s_axi_awid),
       .s_axi_awaddr     (s_axi_awaddr),
       .s_axi_awlen      (s_axi_awlen),

@@ -1,0 +1,172 @@
+// Per-class quotas of one tracker file. A class may take an entry while it
+// holds fewer than its maximum and either fewer than its reserve or the free
+// entries exceed the unused reserves of all classes together. As in the MSHR
+// file, the answer is registered one cycle ahead: this cycle's allocation and
+// release only select among comparisons made on the count flops. The unused
+// reserve sum is kept in a flop of its own, so no adder sits on that path.
+
+module atc_fe_quota #(
+    parameter ENTRIES = 64,
+    parameter ENTRY_W = 6,
+    parameter QUOTA_W = 7
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [16*QUOTA_W-1:0] cfg_reserve,
+    input wire [16*QUOTA_W-1:0] cfg_max,
+
+    // Entry taken and entry freed
+    input wire               alloc_valid,
+    input wire [        3:0] alloc_cls,
+    input wire [ENTRY_W-1:0] alloc_idx,
+    input wire               release_valid,
+    input wire [ENTRY_W-1:0] release_idx,
+
+    output wire [15:0] may_take,
+    output reg  [15:0] may_take_next
+);
+
+  // Only part of the shared constants is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "atc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CNT_W = QUOTA_W;
+  localparam NEED_W = QUOTA_W + CLS_W;
+  localparam MARGIN_W = NEED_W + 1;
+  // Bit k of a comparison holds for the count moved by k - 1
+  localparam OFFSETS = 3;
+  localparam [QUOTA_W:0] COUNT_BIAS = 1;
+  localparam [MARGIN_W-1:0] MARGIN_BIAS = 1;
+
+  reg  [        CLS_W-1:0] entry_cls_reg[0:ENTRIES-1];
+  reg  [CLASSES*CNT_W-1:0] held_reg;
+  reg  [CLASSES*CNT_W-1:0] held_next;
+  reg  [        CNT_W-1:0] free_reg;
+  reg  [        CNT_W-1:0] free_next;
+  reg  [       NEED_W-1:0] need_reg;
+  reg  [       NEED_W-1:0] need_next;
+  reg  [      CLASSES-1:0] may_take_reg;
+  wire [        CLS_W-1:0] release_cls;
+
+  assign release_cls = entry_cls_reg[release_idx];
+
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      entry_cls_reg[alloc_idx] <= alloc_cls;
+    end
+  end
+
+  // Terms from the flops
+  reg [         NEED_W-1:0] need_sum;
+  reg [       MARGIN_W-1:0] margin;
+  reg [        OFFSETS-1:0] margin_above;
+  reg [        OFFSETS-1:0] free_above;
+  reg [CLASSES*OFFSETS-1:0] under_reserve;
+  reg [CLASSES*OFFSETS-1:0] under_max;
+
+  always @* begin : quota_terms
+    integer c;
+    integer k;
+    reg [QUOTA_W:0] count;
+    reg [QUOTA_W:0] reserve;
+    reg [QUOTA_W:0] maximum;
+    need_sum = {NEED_W{1'b0}};
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      count   = {1'b0, held_reg[c*CNT_W+:CNT_W]};
+      reserve = {1'b0, cfg_reserve[c*QUOTA_W+:QUOTA_W]};
+      maximum = {1'b0, cfg_max[c*QUOTA_W+:QUOTA_W]};
+      if (reserve > count) begin
+        need_sum = need_sum + {{(NEED_W - QUOTA_W - 1) {1'b0}}, reserve - count};
+      end
+      for (k = 0; k < OFFSETS; k = k + 1) begin
+        under_reserve[c*OFFSETS+k] = count + k[QUOTA_W:0] < reserve + COUNT_BIAS;
+        under_max[c*OFFSETS+k] = count + k[QUOTA_W:0] < maximum + COUNT_BIAS;
+      end
+    end
+    margin = {{(MARGIN_W - CNT_W) {1'b0}}, free_reg} - {1'b0, need_reg};
+    for (k = 0; k < OFFSETS; k = k + 1) begin
+      margin_above[k] = $signed(margin) > $signed(MARGIN_BIAS - k[MARGIN_W-1:0]);
+      free_above[k]   = {1'b0, free_reg} + k[CNT_W:0] > {{CNT_W{1'b0}}, 1'b1};
+    end
+  end
+
+  // Events of this cycle
+  // An allocation at or above its class's reserve takes a pool entry, and a
+  // release that leaves its class at or above the reserve gives one back. The
+  // two cancel when they are of the same class.
+  reg [CLASSES-1:0] alloc_dec;
+  reg [CLASSES-1:0] release_dec;
+  reg               same_class;
+  reg               alloc_below;
+  reg               release_below;
+  reg [        1:0] pool_k;
+  reg [        1:0] free_k;
+  reg [        1:0] class_k;
+
+  always @* begin : quota_select
+    integer c;
+    reg [OFFSETS-1:0] class_reserve;
+    reg [OFFSETS-1:0] class_max;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      alloc_dec[c]   = alloc_valid && (alloc_cls == c[CLS_W-1:0]);
+      release_dec[c] = release_valid && (release_cls == c[CLS_W-1:0]);
+    end
+    same_class = alloc_valid && release_valid && (alloc_cls == release_cls);
+    alloc_below = under_reserve[alloc_cls*OFFSETS+1];
+    release_below = under_reserve[release_cls*OFFSETS+0];
+
+    if (same_class) begin
+      pool_k = 2'd1;
+    end else begin
+      pool_k = 2'd1 + {1'b0, release_valid && !release_below} - {1'b0, alloc_valid && !alloc_below};
+    end
+    free_k = 2'd1 + {1'b0, release_valid} - {1'b0, alloc_valid};
+
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      class_k = 2'd1 + {1'b0, alloc_dec[c]} - {1'b0, release_dec[c]};
+      class_reserve = under_reserve[c*OFFSETS+:OFFSETS];
+      class_max = under_max[c*OFFSETS+:OFFSETS];
+      may_take_next[c] = class_max[class_k] && (class_reserve[class_k] || margin_above[pool_k]) &&
+          free_above[free_k];
+    end
+  end
+
+  // Counts and the reserve sum
+  always @* begin : count_update
+    integer c;
+    reg [CNT_W-1:0] count;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      count = held_reg[c*CNT_W+:CNT_W];
+      held_next[c*CNT_W+:CNT_W] = count + {{(CNT_W - 1) {1'b0}}, alloc_dec[c]} -
+          {{(CNT_W - 1) {1'b0}}, release_dec[c]};
+    end
+    free_next = free_reg + {{(CNT_W - 1) {1'b0}}, release_valid} -
+        {{(CNT_W - 1) {1'b0}}, alloc_valid};
+    need_next = need_sum;
+    if (!same_class) begin
+      need_next = need_sum + {{(NEED_W - 1) {1'b0}}, release_valid && release_below} -
+          {{(NEED_W - 1) {1'b0}}, alloc_valid && alloc_below};
+    end
+  end
+
+  // The sum is one cycle behind a reserve written by software, so the pool
+  // part of a new quota takes effect a cycle after the class part.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg     <= {(CLASSES * CNT_W) {1'b0}};
+      free_reg     <= ENTRIES[CNT_W-1:0];
+      need_reg     <= {NEED_W{1'b0}};
+      may_take_reg <= {CLASSES{1'b1}};
+    end else begin
+      held_reg     <= held_next;
+      free_reg     <= free_next;
+      need_reg     <= need_next;
+      may_take_reg <= may_take_next;
+    end
+  end
+
+  assign may_take = may_take_reg;
+
+endmodule
