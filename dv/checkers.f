@@ -1,4 +1,6 @@
 dv/checkers/atc_data_chk.sv
+dv/checkers/atc_fe_hold_chk.sv
+dv/checkers/atc_fe_quota_chk.sv
 dv/checkers/atc_frontend_chk.sv
 dv/checkers/atc_learn_chk.sv
 dv/checkers/atc_maint_chk.sv

@@ -1,4 +1,5 @@
 // Bound checker for the request front end, built on a shadow of its trackers
+// and of the address handshakes
 
 module atc_frontend_chk (
     input logic        clk,
@@ -7,9 +8,16 @@ module atc_frontend_chk (
     input logic        s_axi_arvalid,
     input logic        s_axi_arready,
     input logic [ 7:0] s_axi_arid,
+    input logic [47:0] s_axi_araddr,
+    input logic [ 7:0] s_axi_arlen,
+    input logic [ 3:0] s_axi_aruser,
     input logic        s_axi_awvalid,
     input logic        s_axi_awready,
     input logic [ 7:0] s_axi_awid,
+    input logic [47:0] s_axi_awaddr,
+    input logic [ 7:0] s_axi_awlen,
+    input logic [ 3:0] s_axi_awuser,
+    input logic        s_axi_wvalid,
     input logic        s_axi_wready,
     input logic        maint_req_valid,
     input logic        maint_req_ready,
@@ -44,8 +52,24 @@ module atc_frontend_chk (
     input logic [ 4:0] wr_sent_idx,
     input logic        front_idle,
     // Internal
+    input logic [ 1:0] ar_err,
+    input logic [ 1:0] aw_err,
+    input logic        rd_enter_valid,
+    input logic [ 3:0] rd_enter_cls,
+    input logic [ 7:0] rd_enter_id,
+    input logic [38:0] rd_enter_laddr,
+    input logic [ 1:0] rd_enter_err,
+    input logic [ 7:0] rd_enter_len,
+    input logic        wr_enter_valid,
+    input logic [ 3:0] wr_enter_cls,
+    input logic [ 7:0] wr_enter_id,
+    input logic [38:0] wr_enter_laddr,
+    input logic [ 1:0] wr_enter_err,
+    input logic        rd_free_valid,
     input logic [ 5:0] rd_free_idx,
+    input logic        wr_free_valid,
     input logic [ 4:0] wr_free_idx,
+    input logic [ 4:0] wq_head_idx,
     input logic [31:0] wr_data_reg,
     input logic        grant_valid,
     input logic [ 2:0] grant_op,
@@ -66,11 +90,131 @@ module atc_frontend_chk (
 
   logic ar_fire;
   logic aw_fire;
+  logic w_fire;
   logic take;
 
   assign ar_fire = s_axi_arvalid && s_axi_arready;
   assign aw_fire = s_axi_awvalid && s_axi_awready;
+  assign w_fire  = s_axi_wvalid && s_axi_wready;
   assign take    = grant_valid && (grant_op == OP_WRITE || grant_op == OP_INSTALL);
+
+  // Address handshakes waiting for a tracker, and writes waiting for their W
+  // beats, in handshake order
+  typedef struct packed {
+    logic [7:0]  id;
+    logic [3:0]  cls;
+    logic [38:0] laddr;
+    logic [1:0]  err;
+    logic [7:0]  len;
+    logic [31:0] seq;
+  } req_t;
+
+  typedef struct packed {
+    logic        entered;
+    logic [4:0]  trk;
+    logic        err;
+    logic [7:0]  len;
+    logic [31:0] seq;
+  } wreq_t;
+
+  req_t         ar_q     [$];
+  req_t         aw_q     [$];
+  wreq_t        w_q      [$];
+  req_t         ar_now;
+  req_t         aw_now;
+  req_t         ar_exp;
+  req_t         aw_exp;
+  int           ar_match;
+  int           aw_match;
+  logic         ar_found;
+  logic         aw_found;
+  logic  [31:0] aw_seq;
+  logic  [ 7:0] w_beats;
+  logic         w_ok;
+  logic         w_last;
+
+  // A request entering a tracker must be the oldest waiting one of its ID,
+  // counting this cycle's handshake as the youngest; -1 selects that one
+  always_comb begin
+    ar_now = '{
+        id: s_axi_arid,
+        cls: s_axi_aruser,
+        laddr: s_axi_araddr[47:9],
+        err: ar_err,
+        len: s_axi_arlen,
+        seq: 32'd0
+    };
+    aw_now = '{
+        id: s_axi_awid,
+        cls: s_axi_awuser,
+        laddr: s_axi_awaddr[47:9],
+        err: aw_err,
+        len: s_axi_awlen,
+        seq: aw_seq
+    };
+    ar_found = 1'b0;
+    ar_match = 0;
+    ar_exp = ar_now;
+    for (int i = 0; i < ar_q.size(); i++) begin
+      if (!ar_found && ar_q[i].id == rd_enter_id) begin
+        ar_found = 1'b1;
+        ar_match = i;
+        ar_exp   = ar_q[i];
+      end
+    end
+    if (!ar_found && ar_fire && s_axi_arid == rd_enter_id) begin
+      ar_found = 1'b1;
+      ar_match = -1;
+    end
+    aw_found = 1'b0;
+    aw_match = 0;
+    aw_exp   = aw_now;
+    for (int i = 0; i < aw_q.size(); i++) begin
+      if (!aw_found && aw_q[i].id == wr_enter_id) begin
+        aw_found = 1'b1;
+        aw_match = i;
+        aw_exp   = aw_q[i];
+      end
+    end
+    if (!aw_found && aw_fire && s_axi_awid == wr_enter_id) begin
+      aw_found = 1'b1;
+      aw_match = -1;
+    end
+    w_ok   = w_q.size() > 0 && w_q[0].entered && w_q[0].trk == wq_head_idx;
+    w_last = w_q.size() > 0 && (!w_q[0].err || w_beats == w_q[0].len);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_q.delete();
+      aw_q.delete();
+      w_q.delete();
+      aw_seq  <= '0;
+      w_beats <= '0;
+    end else begin
+      if (rd_enter_valid && ar_found && ar_match >= 0) ar_q.delete(ar_match);
+      if (ar_fire && !(rd_enter_valid && ar_found && ar_match < 0)) ar_q.push_back(ar_now);
+
+      if (aw_fire) begin
+        w_q.push_back('{entered: 1'b0, trk: 5'd0, err: aw_err != 2'b00, len: s_axi_awlen,
+                      seq: aw_seq});
+        aw_seq <= aw_seq + 1;
+      end
+      if (wr_enter_valid && aw_found) begin
+        int w;
+        w              = int'(aw_exp.seq - w_q[0].seq);
+        w_q[w].entered = 1'b1;
+        w_q[w].trk     = wr_free_idx;
+        if (aw_match >= 0) aw_q.delete(aw_match);
+      end
+      if (aw_fire && !(wr_enter_valid && aw_found && aw_match < 0)) aw_q.push_back(aw_now);
+
+      if (w_fire && w_q.size() > 0) begin
+        w_beats <= w_last ? 8'd0 : w_beats + 8'd1;
+        if (w_last) void'(w_q.pop_front());
+      end
+    end
+  end
 
   // Shadow trackers with acceptance order
   logic [RD_TRK-1:0] sh_rd_valid;
@@ -92,14 +236,14 @@ module atc_frontend_chk (
       seq <= seq + 1;
       if (rd_sent_valid) sh_rd_valid[rd_sent_idx] <= 1'b0;
       if (wr_sent_valid) sh_wr_valid[wr_sent_idx] <= 1'b0;
-      if (ar_fire) begin
+      if (rd_enter_valid) begin
         sh_rd_valid[rd_free_idx] <= 1'b1;
-        sh_rd_id[rd_free_idx]    <= s_axi_arid;
+        sh_rd_id[rd_free_idx]    <= rd_enter_id;
         sh_rd_seq[rd_free_idx]   <= seq;
       end
-      if (aw_fire) begin
+      if (wr_enter_valid) begin
         sh_wr_valid[wr_free_idx] <= 1'b1;
-        sh_wr_id[wr_free_idx]    <= s_axi_awid;
+        sh_wr_id[wr_free_idx]    <= wr_enter_id;
         sh_wr_seq[wr_free_idx]   <= seq;
       end
     end
@@ -130,29 +274,47 @@ module atc_frontend_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !accept_en |-> !s_axi_arready && !s_axi_awready);
 
+  // Entering requests and W beats against the handshakes
+  a_rd_enter_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_enter_valid |-> ar_found && rd_enter_cls == ar_exp.cls &&
+          rd_enter_laddr == ar_exp.laddr && rd_enter_err == ar_exp.err &&
+          rd_enter_len == ar_exp.len);
+  a_wr_enter_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_enter_valid |-> aw_found && wr_enter_cls == aw_exp.cls &&
+          wr_enter_laddr == aw_exp.laddr && wr_enter_err == aw_exp.err);
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_q.size() <= 2 && aw_q.size() <= 2 && w_q.size() <= WR_TRK + 2);
+  a_w_order :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> w_ok && sh_wr_valid[wq_head_idx]);
+
   // Tracker allocation
   a_rd_not_over :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !sh_rd_valid[rd_free_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_enter_valid |-> rd_free_valid && !sh_rd_valid[rd_free_idx]);
   a_wr_not_over :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> !sh_wr_valid[wr_free_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_enter_valid |-> wr_free_valid && !sh_wr_valid[wr_free_idx]);
   a_rd_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_fire |=> rd_alloc_valid && rd_alloc_idx == $past(
+      rd_enter_valid |=> rd_alloc_valid && rd_alloc_idx == $past(
       rd_free_idx
   ) && rd_alloc_id == $past(
-      s_axi_arid
+      rd_enter_id
   ));
   a_wr_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_fire |=> wr_alloc_valid && wr_alloc_idx == $past(
+      wr_enter_valid |=> wr_alloc_valid && wr_alloc_idx == $past(
       wr_free_idx
   ) && wr_alloc_id == $past(
-      s_axi_awid
+      wr_enter_id
   ));
   a_rd_alloc_only :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_alloc_valid |-> $past(ar_fire));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_alloc_valid |-> $past(rd_enter_valid));
   a_wr_alloc_only :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_alloc_valid |-> $past(aw_fire));
+  assert property (@(posedge clk) disable iff (!rst_n) wr_alloc_valid |-> $past(wr_enter_valid));
 
   // Per-ID order
   a_rd_head :
@@ -165,7 +327,8 @@ module atc_frontend_chk (
   assert property (@(posedge clk) disable iff (!rst_n) wr_sent_valid |-> wr_head[wr_sent_idx]);
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      front_idle |-> sh_rd_valid == '0 && sh_wr_valid == '0);
+      front_idle |-> sh_rd_valid == '0 && sh_wr_valid == '0 && ar_q.size() == 0 &&
+          aw_q.size() == 0 && w_q.size() == 0);
   a_err_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_err_done_valid |-> sh_wr_valid[wr_err_done_idx]);
