@@ -67,9 +67,6 @@ Features not built yet
   class may retry and return again, which costs pipeline slots.
 * A lookup that finds its line in the write-back buffer waits for the
   buffer entry's B instead of being filled by copying the entry.
-* Per-class read and write tracker reserves and per-class credits at the
-  port (second review, case 5). A class with many misses queued can hold
-  most of the 64 read trackers, and other classes then wait at ARREADY.
 * Layout (``make pnr``) and the equivalence check of a routed netlist have
   not been run.
 
@@ -84,6 +81,22 @@ Weaknesses
   -391 ps, so layout may find violations.
 * A clean-only maintenance command takes write-back buffer entries charged
   to class 0, so a large clean can make class 0's own dirty evictions wait.
+* The room bits are low whenever a request waits in a holding buffer, even
+  for a class that would enter a tracker at once. The specification asks for
+  exact bits, but whether a request may pass a waiting one depends on its ID,
+  which the bits cannot know. They are exact while the buffer is empty,
+  which is the case for an interconnect that follows them.
+* The example under "Acceptance and class room" in the interface
+  specification has a class 5 read wait one cycle behind a class 3 read
+  that has no room. The front end follows the rule stated above the example
+  and lets the class 5 read (with another ID) enter in its handshake cycle.
+* A reserve written by software reaches the shared-pool part of the tracker
+  quotas two cycles after the register, one cycle later than the maximum,
+  because the sum of unused reserves is registered.
+* No slice test yet presents requests of a class without room or changes
+  ``RD_QUOTA``/``WR_QUOTA``. Waiting and passing in the holding buffers are
+  run only by the unit testbench ``dv/unit/frontend/tb_fe_accept.sv``
+  (outside CI) and checked in slice tests by the bound assertions.
 * The learning unit's histogram walk was exercised with walks of up to about
   48 bins; a full 64-bin walk does not happen with four sampler entries per
   row.

@@ -17,10 +17,12 @@ Units
 =================  ===============================================================
 Module             Owns
 =================  ===============================================================
-``atc_frontend``   AR/AW/W acceptance, read tracker (64), write tracker (32),
-                   write data buffer (32 lines and strobes), per-ID order links,
-                   per-class queues, per-class return queues, issue arbiter,
-                   data write queue credits
+``atc_frontend``   AR/AW/W acceptance, a holding buffer per address channel
+                   (``atc_fe_hold``), read tracker (64), write tracker (32),
+                   their class quotas (``atc_fe_quota``), write data buffer
+                   (32 lines and strobes), per-ID order links, per-class
+                   queues, per-class return queues, issue arbiter, data write
+                   queue credits
 ``atc_tagpipe``    S1 to S3, tag RAM, state RAM, same-set forwarding, S3
                    decision, the replacement engine ``atc_repl``
 ``atc_mshr``       32 MSHRs, address CAM, pending-way masks, line buffers with
@@ -64,6 +66,63 @@ D4       Partial-write merge and re-encode, every array write pushed
 An unloaded read hit is accepted at clock edge 0, issued at edge 1, and its
 data reaches the R output register at edge 7, so RVALID is seen in the eighth
 cycle after the AR handshake.
+
+Acceptance
+----------
+
+AR and AW each pass a two-entry holding buffer on their way into the
+trackers. At most one request a channel enters a tracker in a cycle. The
+candidates are the waiting entries and the request of this cycle's
+handshake, in age order, and the oldest one whose class may take a tracker
+goes. The younger entry may go ahead of the older one only when their IDs
+differ, and the new request only when no waiting entry carries its ID. We
+compare no classes, because a waiting entry of the new request's class
+cannot go either. With the buffer empty a request enters in its handshake
+cycle, so the timing above holds. Entering a tracker is what the handshake
+used to be: the order links are formed, the class queue is pushed and
+``rd_alloc_*``/``wr_alloc_*`` follow one cycle later. Because same-ID
+requests never overtake each other, the links still follow acceptance order.
+
+The quota answer ``may_take`` (one bit a class) is a flop computed in the
+previous cycle. Each quota unit keeps the per-class counts, the free count
+and the sum of unused reserves in flops. It compares each count moved by -1,
+0 and +1 against the reserve and maximum, and the cycle's single allocation
+and release only select among those results. Entry classes are kept in the
+quota unit, so a release needs only the tracker index. The answer also
+requires a free tracker, which the reserves alone do not guarantee after
+software has raised one. A written maximum is used one cycle after the
+register, as in the MSHR file. A written reserve reaches the shared-pool part
+a cycle later, because the sum is registered.
+
+ARREADY, AWREADY and the room bits are flops too, computed from the state
+after this cycle's moves and the quota answer for the next cycle:
+
+====================  ==========================================================
+Output                High in the next cycle when
+====================  ==========================================================
+``s_axi_arready``     the buffer will hold at most one entry, or two of which
+                      one will enter a tracker
+``s_axi_arroom[c]``   the buffer will be empty and class ``c`` may take a
+                      tracker
+====================  ==========================================================
+
+The write channel is the same. Both are gated with ``accept_en``. While
+anything waits, every room bit is low, even for a class that could enter,
+because the request presented might carry the waiting entry's ID. An
+interconnect that presents only requests whose room bit is set keeps the
+buffer empty, and the bits are then exact. For example, with class 3 at its
+maximum a class 3 read waits in the buffer. A class 5 read with another ID
+presented in the next cycle enters at once, but ``s_axi_arroom[5]`` was low.
+
+The W queue is written at the AW handshake and holds 34 writes, the 32
+trackers and the two buffer entries. A write's tracker index is filled in
+when it enters a tracker, and WREADY stays low while the write at the head
+has none, so a waiting write holds back its own beats and those of later
+writes. This cannot deadlock under the register rules. A write waits either
+at its class's maximum, when every tracker of its class belongs to an older
+write, or for the shared pool. Writes that pass it take pool entries only
+while it could take one too, so the entries it waits for are held by older
+writes, whose beats come first.
 
 Operations
 ----------
@@ -228,8 +287,8 @@ rewrite each set's state row and keep its tags.
 Responses
 ~~~~~~~~~
 
-The front end reports every accepted request on ``rd_alloc_*``/
-``wr_alloc_*`` (``*_err`` non-zero for a burst or a slice mismatch, the
+The front end reports every request as it enters a tracker on
+``rd_alloc_*``/``wr_alloc_*`` (``*_err`` non-zero for a burst or a slice mismatch, the
 response to give) and keeps the per-ID order. ``rd_head``/``wr_head`` mark
 entries whose older same-ID entries have all been sent. The responses unit
 reports ``rd_sent``/``wr_sent`` when an entry's response (its last beat) has
