@@ -93,10 +93,13 @@ Weaknesses
 * A reserve written by software reaches the shared-pool part of the tracker
   quotas two cycles after the register, one cycle later than the maximum,
   because the sum of unused reserves is registered.
-* No slice test yet presents requests of a class without room or changes
-  ``RD_QUOTA``/``WR_QUOTA``. Waiting and passing in the holding buffers are
-  run only by the unit testbench ``dv/unit/frontend/tb_fe_accept.sv``
-  (outside CI) and checked in slice tests by the bound assertions.
+* No slice test yet changes ``RD_QUOTA``/``WR_QUOTA`` or aims requests at a
+  class without room. At the reset quotas one class can hold 17 of the 32
+  write trackers, so ``random_multi``, ``random_multi.single_id`` and
+  ``quiesce`` make writes wait in the holding buffer and now and then pass,
+  but no read waits in any slice test. The unit testbench
+  ``dv/unit/frontend/tb_fe_accept.sv`` (outside CI) runs waiting, passing
+  and tight quotas against a reference model.
 * The learning unit's histogram walk was exercised with walks of up to about
   48 bins; a full 64-bin walk does not happen with four sampler entries per
   row.
