@@ -1,10 +1,10 @@
-# Formal proofs of the order structures. Included from the top-level Makefile.
+# Formal proofs of the order structures and the holding buffer. Included from the top-level Makefile.
 # Each entry is a .sby file and one of its tasks; every task must end in PASS.
 
 SBY ?= sby
 BUILD ?= build
 FORMAL_DIR := $(abspath $(BUILD))/formal
-FORMAL_JOBS := fe_order:prove fe_order:cover wbb:bmc wbb:cover
+FORMAL_JOBS := fe_order:prove fe_order:cover fe_hold:prove fe_hold:cover wbb:bmc wbb:cover
 
 .PHONY: formal
 
