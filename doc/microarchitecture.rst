@@ -78,10 +78,10 @@ goes. The younger entry may go ahead of the older one only when their IDs
 differ, and the new request only when no waiting entry carries its ID. We
 compare no classes, because a waiting entry of the new request's class
 cannot go either. With the buffer empty a request enters in its handshake
-cycle, so the timing above holds. Entering a tracker is what the handshake
-used to be: the order links are formed, the class queue is pushed and
-``rd_alloc_*``/``wr_alloc_*`` follow one cycle later. Because same-ID
-requests never overtake each other, the links still follow acceptance order.
+cycle, so the timing above holds. A request that enters a tracker has its
+order links formed and its class queue pushed, and ``rd_alloc_*``/
+``wr_alloc_*`` report it one cycle later. Because same-ID requests never
+overtake each other, the links follow acceptance order.
 
 The quota answer ``may_take`` (one bit a class) is a flop computed in the
 previous cycle. Each quota unit keeps the per-class counts, the free count
@@ -119,10 +119,11 @@ trackers and the two buffer entries. A write's tracker index is filled in
 when it enters a tracker, and WREADY stays low while the write at the head
 has none, so a waiting write holds back its own beats and those of later
 writes. This cannot deadlock under the register rules. A write waits either
-at its class's maximum, when every tracker of its class belongs to an older
-write, or for the shared pool. Writes that pass it take pool entries only
-while it could take one too, so the entries it waits for are held by older
-writes, whose beats come first.
+at its class's maximum or for the shared pool. In the first case every
+tracker of its class belongs to an older write. In the second, writes that
+pass it cannot take pool entries, so the trackers held above the reserves
+belong to older writes. Either way older writes, whose beats come first,
+free what it waits for.
 
 Operations
 ----------
