@@ -1,13 +1,16 @@
 // Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl --top-module tb_fe_accept -Mdir build/fe_accept -o Vtb_fe_accept rtl/atc_fe_quota.v rtl/atc_fe_hold.v dv/checkers/atc_fe_quota_chk.sv dv/checkers/atc_fe_hold_chk.sv dv/unit/frontend/tb_fe_accept.sv && build/fe_accept/Vtb_fe_accept +seed=1 +verilator+rand+reset+2
 
-module tb_fe_accept;
+// The defaults are the read channel's, -GENTRIES=32 -GENTRY_W=5 -GQW=6 the write channel's
+module tb_fe_accept #(
+    parameter int ENTRIES = 64,
+    parameter int ENTRY_W = 6,
+    parameter int QW = 7
+);
 
   /* verilator lint_off UNUSEDPARAM */
   `include "atc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam int ENTRIES = RD_TRK;
-  localparam int QW = RD_QUOTA_W;
   localparam int SEQ_W = 16;
   localparam int CYCLES = 200000;
 
@@ -34,9 +37,9 @@ module tb_fe_accept;
   logic [   CLASSES-1:0] room;
   logic                  empty;
   logic                  alloc_ok;
-  logic [  RD_TRK_W-1:0] alloc_idx;
+  logic [   ENTRY_W-1:0] alloc_idx;
   logic                  release_valid;
-  logic [  RD_TRK_W-1:0] release_idx;
+  logic [   ENTRY_W-1:0] release_idx;
 
   atc_fe_hold #(
       .DATA_W(SEQ_W)
@@ -61,7 +64,7 @@ module tb_fe_accept;
 
   atc_fe_quota #(
       .ENTRIES(ENTRIES),
-      .ENTRY_W(RD_TRK_W),
+      .ENTRY_W(ENTRY_W),
       .QUOTA_W(QW)
   ) u_quota (
       .clk          (clk),
@@ -95,7 +98,7 @@ module tb_fe_accept;
     for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (!held[i]) begin
         alloc_ok  = 1'b1;
-        alloc_idx = RD_TRK_W'(i);
+        alloc_idx = ENTRY_W'(i);
       end
     end
   end
@@ -208,7 +211,7 @@ module tb_fe_accept;
       k = $urandom_range(0, ENTRIES - 1);
       while (!held[k]) k = (k + 1) % ENTRIES;
       release_valid = 1'b1;
-      release_idx   = RD_TRK_W'(k);
+      release_idx   = ENTRY_W'(k);
     end
   endtask
 
@@ -281,7 +284,7 @@ module tb_fe_accept;
       release_step();
     end
 
-    // Drain
+    // Drain with the quotas of the last phase
     for (int cyc = 0; cyc < 2000; cyc++) begin
       @(posedge clk);
       #1;
