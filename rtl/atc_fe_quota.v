@@ -40,21 +40,36 @@ module atc_fe_quota #(
   localparam [QUOTA_W:0] COUNT_BIAS = 1;
   localparam [MARGIN_W-1:0] MARGIN_BIAS = 1;
 
-  reg  [        CLS_W-1:0] entry_cls_reg[0:ENTRIES-1];
-  reg  [CLASSES*CNT_W-1:0] held_reg;
-  reg  [CLASSES*CNT_W-1:0] held_next;
-  reg  [        CNT_W-1:0] free_reg;
-  reg  [        CNT_W-1:0] free_next;
-  reg  [       NEED_W-1:0] need_reg;
-  reg  [       NEED_W-1:0] need_next;
-  reg  [      CLASSES-1:0] may_take_reg;
-  wire [        CLS_W-1:0] release_cls;
-
-  assign release_cls = entry_cls_reg[release_idx];
+  reg [        CLS_W-1:0] entry_cls_reg[0:ENTRIES-1];
+  reg [CLASSES*CNT_W-1:0] held_reg;
+  reg [CLASSES*CNT_W-1:0] held_next;
+  reg [        CNT_W-1:0] free_reg;
+  reg [        CNT_W-1:0] free_next;
+  reg [       NEED_W-1:0] need_reg;
+  reg [       NEED_W-1:0] need_next;
+  reg [      CLASSES-1:0] may_take_reg;
+  reg [      CLASSES-1:0] release_dec;
 
   always @(posedge clk) begin
     if (alloc_valid) begin
       entry_cls_reg[alloc_idx] <= alloc_cls;
+    end
+  end
+
+  // Class of the released entry
+  // The release index comes late from the responses unit, so we decode each
+  // entry's class from its flops and select the one-hot class with the index,
+  // rather than muxing out the class and decoding it afterwards.
+  always @* begin : release_class
+    integer c;
+    integer i;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      release_dec[c] = 1'b0;
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if ((release_idx == i[ENTRY_W-1:0]) && (entry_cls_reg[i] == c[CLS_W-1:0])) begin
+          release_dec[c] = release_valid;
+        end
+      end
     end
   end
 
@@ -97,7 +112,6 @@ module atc_fe_quota #(
   // release that leaves its class at or above the reserve gives one back. The
   // two cancel when they are of the same class.
   reg [CLASSES-1:0] alloc_dec;
-  reg [CLASSES-1:0] release_dec;
   reg               same_class;
   reg               alloc_below;
   reg               release_below;
@@ -109,13 +123,15 @@ module atc_fe_quota #(
     integer c;
     reg [OFFSETS-1:0] class_reserve;
     reg [OFFSETS-1:0] class_max;
+    same_class = 1'b0;
+    alloc_below = 1'b0;
+    release_below = 1'b0;
     for (c = 0; c < CLASSES; c = c + 1) begin
-      alloc_dec[c]   = alloc_valid && (alloc_cls == c[CLS_W-1:0]);
-      release_dec[c] = release_valid && (release_cls == c[CLS_W-1:0]);
+      alloc_dec[c] = alloc_valid && (alloc_cls == c[CLS_W-1:0]);
+      same_class = same_class || (alloc_dec[c] && release_dec[c]);
+      alloc_below = alloc_below || (alloc_dec[c] && under_reserve[c*OFFSETS+1]);
+      release_below = release_below || (release_dec[c] && under_reserve[c*OFFSETS+0]);
     end
-    same_class = alloc_valid && release_valid && (alloc_cls == release_cls);
-    alloc_below = under_reserve[alloc_cls*OFFSETS+1];
-    release_below = under_reserve[release_cls*OFFSETS+0];
 
     if (same_class) begin
       pool_k = 2'd1;
