@@ -116,11 +116,14 @@ holds, or zero). Write trackers follow the same rule with ``WR_QUOTA``. The
 rule is the one of the MSHR quotas, so every class can always take its
 reserve.
 
-``s_axi_arroom[c]`` is high in a cycle exactly when a read of class ``c``
+``s_axi_arroom[c]`` is high in a cycle only when a read of class ``c``
 presented in that cycle, with ARREADY high, would enter a tracker in that
-cycle. It is a register, computed from the trackers held and the requests
-waiting at the end of the previous cycle. ``s_axi_awroom`` is the same for
-writes. Both are low while ARREADY or AWREADY is held low by reset, the init
+cycle. It is a register, computed from the trackers held at the end of the
+previous cycle. It is low when class ``c`` may not take a tracker, and also
+while any request waits in the holding buffer, because whether a new
+request may pass a waiting one depends on its ID. With the buffer empty the
+bit is exact: high when class ``c`` may take a tracker. ``s_axi_awroom`` is
+the same for writes. Both are low while ARREADY or AWREADY is held low by reset, the init
 sweep, a state reset or ``CTRL.QUIESCE``.
 
 An interconnect that presents a request only when its class's room bit is
@@ -585,8 +588,8 @@ Notes on the registers:
   than the tracker count, RESERVE larger than MAX, or the sum of all RESERVE
   fields larger than 63 (reads) or 31 (writes) is refused with PSLVERR and
   changes nothing. A new quota applies, and the room bits follow it, from
-  the third cycle after the write's access phase. Requests presented in the
-  two cycles before may be judged by either quota. A class that holds more
+  the fourth cycle after the write's access phase. Requests presented in the
+  three cycles before may be judged by either quota. A class that holds more
   trackers than a lowered MAX keeps them and takes no new one until it is
   below.
 * The write-back buffer is split between the classes and maintenance.

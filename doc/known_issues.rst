@@ -129,9 +129,6 @@ Features not built yet
   ``s3_copy`` yet and drives ``s2_tag_hit`` low, so every lookup that
   matches an entry, hits included, holds it for its two cycles in S2 and
   S3.
-* Per-class read and write tracker reserves and per-class credits at the
-  port (second review, case 5). A class with many misses queued can hold
-  most of the 64 read trackers, and other classes then wait at ARREADY.
 * Layout (``make pnr``) and the equivalence check of a routed netlist have
   not been run.
 
