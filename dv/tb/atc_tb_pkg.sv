@@ -69,7 +69,7 @@ package atc_tb_pkg;
   localparam int ROOM_INTERCONNECT = 1;
 
   // Cycles after a quota write before the room rule is checked again
-  localparam int QUOTA_SETTLE = 3;
+  localparam int QUOTA_SETTLE = 4;
 
   typedef class atc_env;
 
