@@ -90,8 +90,10 @@ Upstream requests
 
 Requests are single-beat whole lines (AxLEN = 0). The slice accepts one AR
 and one AW per cycle. Each accepted request holds a read tracker (64) or a
-write tracker (32) until its response has been sent, and the trackers are
-shared by the classes under the quotas below. W beats are accepted in AW
+write tracker (32) until its response (the last R beat, or the B) is
+presented. The tracker is free from the first cycle in which RVALID or
+BVALID shows that response, whether or not it is taken then. The trackers
+are shared by the classes under the quotas below. W beats are accepted in AW
 handshake order, each only after its AW has entered a write tracker (WREADY
 may wait for the matching AW).
 

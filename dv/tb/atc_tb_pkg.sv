@@ -98,6 +98,10 @@ package atc_tb_pkg;
     bit     [511:0] rdata         [$];
     bit     [  1:0] resp          [$];
 
+    // Set once its tracker is free again, when the response is first presented
+    bit tracker_freed;
+    longint freed_cycle;
+
     function new(bit is_write, bit [7:0] id, bit [47:0] addr, bit [3:0] cls, bit [7:0] len = 0);
       this.is_write = is_write;
       this.id = id;
@@ -369,6 +373,7 @@ package atc_tb_pkg;
     function void step();
       atc_req req;
 
+      free_presented();
       check_room();
 
       // Address and data handshakes
@@ -467,7 +472,7 @@ package atc_tb_pkg;
             "RLAST %0d on beat %0d of %s", vif.s_axi_rlast, req.rdata.size() - 1, req.describe()));
       env.sb_r_beat(vif.s_axi_rid, vif.s_axi_rdata, vif.s_axi_rresp, vif.s_axi_rlast);
       if (last_expected || vif.s_axi_rlast) begin
-        rd_held[req.cls]--;
+        if (!req.tracker_freed) rd_held[req.cls]--;
         void'(read_pending[vif.s_axi_rid].pop_front());
         req.done = 1;
         req.done_cycle = env.cycle;
@@ -488,7 +493,7 @@ package atc_tb_pkg;
       if (req.w_sent <= req.len)
         env.error($sformatf("B before all W beats of %s (%0d sent)", req.describe(), req.w_sent));
       void'(write_pending[vif.s_axi_bid].pop_front());
-      wr_held[req.cls]--;
+      if (!req.tracker_freed) wr_held[req.cls]--;
       req.resp.push_back(vif.s_axi_bresp);
       req.done = 1;
       req.done_cycle = env.cycle;
@@ -571,6 +576,38 @@ package atc_tb_pkg;
         room[c] = held < max && (held < reserve || free > unused);
       end
       return room;
+    endfunction
+
+    // A tracker is free from the first cycle in which its last R beat or its
+    // B is presented, so the room bits of that cycle already count it free.
+    // The expected bits of the cycle that just ended are taken again with
+    // those trackers released.
+    function void free_presented();
+      atc_req req;
+      bit freed = 0;
+      if (vif.s_axi_rvalid && vif.s_axi_rlast && !r_stalled &&
+          read_pending[vif.s_axi_rid].size() != 0) begin
+        req = read_pending[vif.s_axi_rid][0];
+        if (!req.tracker_freed && req.rdata.size() == int'(req.len)) begin
+          req.tracker_freed = 1;
+          req.freed_cycle = env.cycle;
+          rd_held[req.cls]--;
+          freed = 1;
+        end
+      end
+      if (vif.s_axi_bvalid && !b_stalled && write_pending[vif.s_axi_bid].size() != 0) begin
+        req = write_pending[vif.s_axi_bid][0];
+        if (!req.tracker_freed) begin
+          req.tracker_freed = 1;
+          req.freed_cycle = env.cycle;
+          wr_held[req.cls]--;
+          freed = 1;
+        end
+      end
+      if (freed && room_known) begin
+        ar_room_expected = room_rule(0);
+        aw_room_expected = room_rule(1);
+      end
     endfunction
 
     // Peaks are taken at the end of a cycle, so a tracker freed and one

@@ -90,6 +90,15 @@ package atc_tb_room_pkg;
       return count;
     endfunction
 
+    // The first cycle in which one of the requests' trackers was free again
+    function int first_freed(atc_req reqs[$]);
+      longint best = -1;
+      foreach (reqs[i])
+      if (reqs[i].tracker_freed && (best < 0 || reqs[i].freed_cycle < best))
+        best = reqs[i].freed_cycle;
+      return int'(best);
+    endfunction
+
     function int first_done(atc_req reqs[$]);
       longint best = -1;
       foreach (reqs[i])
@@ -681,12 +690,13 @@ package atc_tb_room_pkg;
                     round,
                     third.accept_cycle - third.present_cycle
                     ));
-        if (fourth.accept_cycle <= release_cycle)
+        // READY may rise for the cycle in which the tracker is free again
+        if (fourth.accept_cycle < first_freed(first))
           env.error($sformatf(
                     "round %0d: fourth request accepted in cycle %0d with the buffer full, first release in %0d",
                     round,
                     fourth.accept_cycle,
-                    release_cycle
+                    first_freed(first)
                     ));
         if (fourth.accept_cycle > release_cycle + 4)
           env.error($sformatf(

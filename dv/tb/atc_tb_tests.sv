@@ -10,6 +10,8 @@ package atc_tb_tests_pkg;
     atc_env env;
     int set_w;
     int sets;
+    // Rows the init must clear: the sets, or the 512 sampler histories
+    int init_rows;
     bit [2:0] slice;
 
     // Random traffic shape
@@ -30,6 +32,7 @@ package atc_tb_tests_pkg;
       this.env = env;
       set_w = env.set_w;
       sets = 1 << set_w;
+      init_rows = sets > 512 ? sets : 512;
       slice = 0;
       write_percent = 40;
       full_percent = 25;
@@ -747,9 +750,13 @@ package atc_tb_tests_pkg;
         env.send(first);
         env.wait_ready(last_not_ready, first_ready);
         env.wait_done(first);
-        if (first_ready - env.release_cycle < sets || first_ready - env.release_cycle > sets + 64)
+        // The set sweep and the 512-row sampler history clear run side by side
+        if (first_ready - env.release_cycle < init_rows ||
+            first_ready - env.release_cycle > init_rows + 64)
           env.error($sformatf(
-                    "init sweep took %0d cycles for %0d sets", first_ready - env.release_cycle, sets
+                    "init took %0d cycles for %0d sets and 512 histories",
+                    first_ready - env.release_cycle,
+                    sets
                     ));
         if (env.first_upstream_ready >= 0 && env.first_upstream_ready < last_not_ready)
           env.error($sformatf(
