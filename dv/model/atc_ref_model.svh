@@ -294,6 +294,13 @@ class atc_ref_model;
     return policy.distance(cls);
   endfunction
 
+  // The PDP policy with its sampler, null in other modes
+  function atc_ref_pdp pdp();
+    atc_ref_pdp value;
+    if (!$cast(value, policy)) return null;
+    return value;
+  endfunction
+
   function logic [15:0] lfsr(int cls);
     return policy.draw_state(cls);
   endfunction

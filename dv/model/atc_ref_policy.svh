@@ -248,8 +248,11 @@ endclass
 // Protecting distance policy with a reuse-distance sampler
 class atc_ref_pdp extends atc_ref_policy;
   localparam int BINS = 64;
-  localparam int SAMPLER_LINES = 4;
   localparam int BIN_MAX = 65535;
+  localparam int SAMPLED_SETS = 32;
+  localparam int SLOTS = 16;
+  localparam int PARTIAL_TAG_W = 12;
+  localparam int COUNT_MODULUS = 256;
 
   protected int protecting[REF_CLASSES];
   protected int histogram[REF_CLASSES][BINS];
@@ -257,10 +260,19 @@ class atc_ref_pdp extends atc_ref_policy;
   protected int epoch_accesses[REF_CLASSES];
   protected int updates;
 
-  // Sampler, keyed by set and class; entries are kept most recent first
-  protected int sample_count[int];
-  protected logic [38:0] sample_line[int][$];
-  protected int sample_stamp[int][$];
+  // One history per sampled set and class
+  protected int history_count[SAMPLED_SETS][REF_CLASSES];
+  protected bit slot_valid[SAMPLED_SETS][REF_CLASSES][SLOTS];
+  protected logic [PARTIAL_TAG_W-1:0] slot_tag[SAMPLED_SETS][REF_CLASSES][SLOTS];
+  protected int slot_count[SAMPLED_SETS][REF_CLASSES][SLOTS];
+
+  // Write order of the slots, to find the one written last among matches
+  protected longint slot_order[SAMPLED_SETS][REF_CLASSES][SLOTS];
+  protected longint writes;
+
+  // Totals for tests
+  protected longint reuses[REF_CLASSES];
+  protected longint bin_hits[REF_CLASSES][BINS];
 
   function new(int set_count);
     super.new(set_count);
@@ -275,14 +287,24 @@ class atc_ref_pdp extends atc_ref_policy;
     foreach (protecting[cls]) begin
       protecting[cls] = 16;
       epoch_accesses[cls] = 0;
+      reuses[cls] = 0;
       for (int bin = 0; bin < BINS; bin++) begin
         histogram[cls][bin] = 0;
         frozen[cls][bin] = 0;
+        bin_hits[cls][bin] = 0;
       end
     end
-    sample_count.delete();
-    sample_line.delete();
-    sample_stamp.delete();
+    for (int row = 0; row < SAMPLED_SETS; row++)
+    for (int cls = 0; cls < REF_CLASSES; cls++) begin
+      history_count[row][cls] = 0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        slot_valid[row][cls][slot] = 1'b0;
+        slot_tag[row][cls][slot] = '0;
+        slot_count[row][cls][slot] = 0;
+        slot_order[row][cls][slot] = 0;
+      end
+    end
+    writes = 0;
     updates = 0;
     reset_draws();
   endfunction
@@ -322,36 +344,58 @@ class atc_ref_pdp extends atc_ref_policy;
     return updates;
   endfunction
 
+  // Bin of the histogram being filled
   function int bin_count(int cls, int bin);
     return histogram[cls][bin];
+  endfunction
+
+  // Reuses found since the last reset, in total and per bin
+  function longint reuse_count(int cls);
+    return reuses[cls];
+  endfunction
+
+  function longint bin_total(int cls, int bin);
+    return bin_hits[cls][bin];
   endfunction
 
   function bit sampled(int set);
     return (set & ((1 << (set_width() - 5)) - 1)) == 0;
   endfunction
 
-  protected function void sample (int set, logic [38:0] laddr, int cls);
-    int key = set * REF_CLASSES + cls;
-    int found = -1;
-    if (!sample_count.exists(key)) sample_count[key] = 0;
-    sample_count[key] = (sample_count[key] + 1) % 256;
-    if (sample_line.exists(key))
-      foreach (sample_line[key][index]) if (sample_line[key][index] == laddr) found = index;
+  function logic [PARTIAL_TAG_W-1:0] partial_tag(logic [38:0] laddr);
+    return PARTIAL_TAG_W'(laddr >> set_width());
+  endfunction
 
+  protected function void sample (int set, logic [38:0] laddr, int cls);
+    int row = set >> (set_width() - 5);
+    logic [PARTIAL_TAG_W-1:0] tag = partial_tag(laddr);
+    int count = (history_count[row][cls] + 1) % COUNT_MODULUS;
+    int found = -1;
+    history_count[row][cls] = count;
+
+    // Reuse: the matching slot written last
+    for (int slot = 0; slot < SLOTS; slot++)
+    if (slot_valid[row][cls][slot] && slot_tag[row][cls][slot] == tag &&
+        (found < 0 || slot_order[row][cls][slot] > slot_order[row][cls][found]))
+      found = slot;
     if (found >= 0) begin
-      int gap = (sample_count[key] - sample_stamp[key][found] + 256) % 256;
-      int bin;
-      if (gap == 0) gap = 256;
-      bin = (gap < BINS ? gap : BINS) - 1;
-      if (histogram[cls][bin] < BIN_MAX) histogram[cls][bin]++;
-      sample_line[key].delete(found);
-      sample_stamp[key].delete(found);
-    end else if (sample_line.exists(key) && sample_line[key].size() == SAMPLER_LINES) begin
-      void'(sample_line[key].pop_back());
-      void'(sample_stamp[key].pop_back());
+      // A slot is rewritten every 64 accesses, so the gap is 1 to 64
+      int gap = (count - slot_count[row][cls][found] + COUNT_MODULUS) % COUNT_MODULUS;
+      if (histogram[cls][gap-1] < BIN_MAX) histogram[cls][gap-1]++;
+      bin_hits[cls][gap-1]++;
+      reuses[cls]++;
+      slot_valid[row][cls][found] = 1'b0;
     end
-    sample_line[key].push_front(laddr);
-    sample_stamp[key].push_front(sample_count[key]);
+
+    // One access in four is written into slot n'[5:2]
+    if (count % 4 == 0) begin
+      int slot = (count >> 2) % SLOTS;
+      writes++;
+      slot_valid[row][cls][slot] = 1'b1;
+      slot_tag[row][cls][slot] = tag;
+      slot_count[row][cls][slot] = count;
+      slot_order[row][cls][slot] = writes;
+    end
 
     epoch_accesses[cls]++;
     if (epoch_accesses[cls] >= epoch) end_epoch(cls);

@@ -464,6 +464,17 @@ class atc_scoreboard;
     if (policy != null) policy.complete(set, laddr, cls, kind != KIND_HIT);
   endfunction
 
+  // PD of a class under PDP, in trace order, -1 otherwise
+  function int protecting_distance(int cls);
+    return policy == null ? -1 : policy.distance(cls);
+  endfunction
+
+  function atc_ref_pdp pdp();
+    atc_ref_pdp value;
+    if (policy == null || !$cast(value, policy)) return null;
+    return value;
+  endfunction
+
   // Memory image served by the memory model
   function void mem_write(logic [47:0] line_addr, int beat, logic [255:0] data, logic [31:0] strb);
     memory.write_beat(line_addr, beat, data, strb);

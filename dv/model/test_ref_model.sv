@@ -630,12 +630,12 @@ module test_ref_model;
             ));
     end
 
-    // Five new lines in turn never stay in the four sampler entries, so
-    // epoch 4 has no reuses and epoch 5 ends with the PD of epoch 3 kept
+    // New lines only, so epoch 4 has no reuses and epoch 5 ends with the
+    // PD of epoch 3 kept
     pattern_position = 0;
     while (sampled < 6144) begin
-      got = model.read(lines[4+pattern_position], cls);
-      pattern_position = (pattern_position + 1) % 5;
+      got = model.read(line_addr(7, 16 + pattern_position, 0), cls);
+      pattern_position++;
       sampled++;
       if (sampled == 5120) check(model.protecting_distance(cls) == 22, "PDP: PD 22 after epoch 4");
     end
@@ -651,66 +651,78 @@ module test_ref_model;
     check(model.errors() == 0, "PDP learning: model errors");
   endtask
 
-  // Sampler entries and reuse distances, on the policy object alone
+  // Sampler slots and reuse distances, on the policy object alone
+  function automatic logic [38:0] sampler_line(int tag, int set);
+    return (39'(tag) << 7) | 39'(set);
+  endfunction
+
   task automatic test_pdp_sampler();
     atc_ref_pdp pdp = new(128);
     int cls = 5;
-    logic [38:0] a = 39'h100;
-    logic [38:0] b = 39'h200;
-    logic [38:0] c = 39'h300;
-    logic [38:0] d = 39'h400;
-    logic [38:0] e = 39'h500;
+    int loops[6] = '{1, 5, 12, 40, 64, 65};
+    int accesses = 400;
 
     pdp.configure(1, 14, 4096);
     pdp.reset();
     check(pdp.sampled(0) && pdp.sampled(124) && !pdp.sampled(2) && !pdp.sampled(127),
           "sampler: sampled sets at 128 sets");
 
-    // Distance 256 reads as a count difference of 0
-    pdp.complete(4, a, cls, 1);
-    repeat (255) pdp.complete(4, b, cls, 1);
-    pdp.complete(4, a, cls, 1);
-    check(pdp.bin_count(cls, 0) == 254 && pdp.bin_count(cls, 63) == 1, $sformatf(
-          "sampler: bins 1 and 64 hold %0d and %0d", pdp.bin_count(cls, 0), pdp.bin_count(cls, 63)
-          ));
+    // Only counts that are multiples of 4 are written, and a reuse
+    // invalidates its slot
+    pdp.complete(4, sampler_line(1, 4), cls, 1);
+    pdp.complete(4, sampler_line(1, 4), cls, 1);
+    check(pdp.reuse_count(cls) == 0, "sampler: count 1 is not written");
+    pdp.complete(4, sampler_line(2, 4), cls, 1);
+    pdp.complete(4, sampler_line(3, 4), cls, 1);
+    pdp.complete(4, sampler_line(3, 4), cls, 1);
+    check(pdp.bin_total(cls, 0) == 1, "sampler: count 4 written, reused at distance 1");
+    pdp.complete(4, sampler_line(3, 4), cls, 1);
+    check(pdp.reuse_count(cls) == 1, "sampler: slot invalid after its reuse");
 
-    // Distances 63, 64 and 65 in another set
-    pdp.complete(8, c, cls, 1);
-    repeat (62) pdp.complete(8, d, cls, 1);
-    pdp.complete(8, c, cls, 1);
-    repeat (63) pdp.complete(8, d, cls, 1);
-    pdp.complete(8, c, cls, 1);
-    repeat (64) pdp.complete(8, d, cls, 1);
-    pdp.complete(8, c, cls, 1);
-    check(pdp.bin_count(cls, 62) == 1 && pdp.bin_count(cls, 63) == 3, "sampler: bins 63 and 64");
-
-    // The entry last accessed longest ago is replaced: after a b c d a e,
-    // b has gone and a is kept
+    // Distance 64 is the last one seen: the slot of count 4 is rewritten
+    // at count 68
     pdp.reset();
-    pdp.complete(12, a, cls, 1);
-    pdp.complete(12, b, cls, 1);
-    pdp.complete(12, c, cls, 1);
-    pdp.complete(12, d, cls, 1);
-    pdp.complete(12, a, cls, 1);
-    pdp.complete(12, e, cls, 1);
-    check(pdp.bin_count(cls, 3) == 1, "sampler: a reused at distance 4");
-    pdp.complete(12, b, cls, 1);
-    pdp.complete(12, a, cls, 1);
-    check(pdp.bin_count(cls, 2) == 1 && pdp.bin_count(cls, 4) == 0, $sformatf(
-          "sampler: after a b c d a e b a, bins 3 and 5 hold %0d and %0d",
-          pdp.bin_count(
-              cls, 2
-          ),
-          pdp.bin_count(
-              cls, 4
-          )
-          ));
+    for (int n = 1; n <= 3; n++) pdp.complete(8, sampler_line(100 + n, 8), cls, 1);
+    pdp.complete(8, sampler_line(7, 8), cls, 1);
+    for (int n = 5; n <= 67; n++) pdp.complete(8, sampler_line(100 + n, 8), cls, 1);
+    pdp.complete(8, sampler_line(7, 8), cls, 1);
+    check(pdp.bin_total(cls, 63) == 1 && pdp.reuse_count(cls) == 1, "sampler: distance 64");
+    for (int n = 69; n <= 132; n++) pdp.complete(8, sampler_line(100 + n, 8), cls, 1);
+    pdp.complete(8, sampler_line(7, 8), cls, 1);
+    check(pdp.reuse_count(cls) == 1, "sampler: distance 65 is not seen");
+
+    // Tags equal in their low 12 bits are one line to the sampler
+    pdp.reset();
+    for (int n = 1; n <= 3; n++) pdp.complete(12, sampler_line(100 + n, 12), cls, 1);
+    pdp.complete(12, sampler_line('h0ab, 12), cls, 1);
+    pdp.complete(12, sampler_line('h30ab, 12), cls, 1);
+    check(pdp.bin_total(cls, 0) == 1, "sampler: partial tags alias");
+
+    // A loop over L lines reuses each written line L accesses later, so
+    // 400 accesses give (400 - L) / 4 reuses in bin L - 1, the count
+    // wrapping at 256 on the way
+    foreach (loops[index]) begin
+      int length = loops[index];
+      int expected = length <= 64 ? (accesses - length) / 4 : 0;
+      pdp.reset();
+      for (int n = 0; n < accesses; n++) pdp.complete(0, sampler_line(n % length, 0), cls, 1);
+      check(pdp.reuse_count(cls) == expected &&
+            (expected == 0 || pdp.bin_total(cls, length - 1) == expected), $sformatf(
+            "sampler: loop over %0d lines, %0d reuses, expected %0d in bin %0d",
+            length,
+            pdp.reuse_count(
+                cls
+            ),
+            expected,
+            length - 1
+            ));
+    end
 
     // Other classes and unsampled sets are not counted
-    pdp.complete(12, a, 6, 1);
-    pdp.complete(13, a, cls, 1);
-    pdp.complete(13, a, cls, 1);
-    check(pdp.bin_count(6, 0) == 0 && pdp.bin_count(cls, 0) == 0, "sampler: per class and set");
+    pdp.reset();
+    for (int n = 0; n < 8; n++) pdp.complete(12, sampler_line(1, 12), 6, 1);
+    for (int n = 0; n < 8; n++) pdp.complete(13, sampler_line(1, 13), cls, 1);
+    check(pdp.reuse_count(cls) == 0 && pdp.reuse_count(6) == 1, "sampler: per class and set");
   endtask
 
   // Scoreboard: data ordering
