@@ -11,8 +11,13 @@ module tb_learn #(
   localparam TAG_W = LADDR_W - SET_W;
   localparam LEADER_W = SET_W - 5;
   localparam SAMPLE_SETS = 32;
-  localparam ROW_ENTRIES = 4;
+  localparam SLOTS = 16;
+  localparam PARTIAL_TAG_W = 12;
   localparam BINS = 64;
+
+  // The 512 histories are cleared one a cycle after reset and after a
+  // clear, and no lookup arrives meanwhile
+  localparam CLEAR_CYCLES = 600;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -67,18 +72,20 @@ module tb_learn #(
   bit        m_pend_valid      [    CLASSES];
   int        m_pend            [    CLASSES];
 
-  // Sampler: per sampled set and class, the access count and up to four
-  // lines, most recent first
-  int        m_row_count       [SAMPLE_SETS] [CLASSES];
-  int        m_row_used        [SAMPLE_SETS] [CLASSES];
-  bit [38:0] m_row_tag         [SAMPLE_SETS] [CLASSES] [ROW_ENTRIES];
-  int        m_row_seen        [SAMPLE_SETS] [CLASSES] [ROW_ENTRIES];
+  // Sampler: per sampled set and class, the access count and 16 slots
+  int                     m_row_count [SAMPLE_SETS] [CLASSES];
+  bit                     m_slot_valid[SAMPLE_SETS] [CLASSES] [SLOTS];
+  bit [PARTIAL_TAG_W-1:0] m_slot_tag  [SAMPLE_SETS] [CLASSES] [SLOTS];
+  int                     m_slot_count[SAMPLE_SETS] [CLASSES] [SLOTS];
+  longint                 m_slot_order[SAMPLE_SETS] [CLASSES] [SLOTS];
+  longint                 m_slot_writes;
 
   // Statistics that show the run did something
   int        errors = 0;
   int        checks = 0;
   int        n_reuse = 0;
-  int        n_far = 0;
+  int        n_alias = 0;
+  int        bin_seen          [       BINS];
   int        n_epochs = 0;
   int        n_pd_changes = 0;
   int        n_pd_kept = 0;
@@ -88,6 +95,7 @@ module tb_learn #(
   int        n_psel_limits = 0;
   int        n_draws = 0;
   int        n_brrip_hits = 0;
+  int        pd_ignored = 0;
   int        pd_seen           [         65];
 
   bit        rst_target = 1'b0;
@@ -112,7 +120,7 @@ module tb_learn #(
       for (int b = 0; b < BINS; b++) m_hist[c][b] = 0;
       for (int s = 0; s < SAMPLE_SETS; s++) begin
         m_row_count[s][c] = 0;
-        m_row_used[s][c]  = 0;
+        for (int e = 0; e < SLOTS; e++) m_slot_valid[s][c][e] = 1'b0;
       end
     end
   endfunction
@@ -130,41 +138,39 @@ module tb_learn #(
     return BINS;
   endfunction
 
-  function automatic void model_sample(int cls, int row, bit [38:0] tag);
+  function automatic void model_sample(int cls, int row, bit [PARTIAL_TAG_W-1:0] tag);
     int count;
     int found;
     int distance;
-    int bin_index;
-    int old_used;
+    int slot;
 
     count = (m_row_count[row][cls] + 1) % 256;
     m_row_count[row][cls] = count;
+
+    // The matching slot written last
     found = -1;
-    for (int e = 0; e < m_row_used[row][cls]; e++) begin
-      if (m_row_tag[row][cls][e] == tag) found = e;
+    for (int e = 0; e < SLOTS; e++) begin
+      if (m_slot_valid[row][cls][e] && m_slot_tag[row][cls][e] == tag &&
+          (found < 0 || m_slot_order[row][cls][e] > m_slot_order[row][cls][found]))
+        found = e;
+    end
+    if (found >= 0) begin
+      distance = (count - m_slot_count[row][cls][found] + 256) % 256;
+      if (m_hist[cls][distance-1] < 65535) m_hist[cls][distance-1]++;
+      m_slot_valid[row][cls][found] = 1'b0;
+      bin_seen[distance-1]++;
+      n_reuse++;
     end
 
-    if (found >= 0) begin
-      distance = (count - m_row_seen[row][cls][found] + 256) % 256;
-      if (distance == 0) distance = 256;
-      bin_index = (distance > BINS ? BINS : distance) - 1;
-      if (m_hist[cls][bin_index] < 65535) m_hist[cls][bin_index]++;
-      n_reuse++;
-      if (distance >= BINS) n_far++;
-      for (int e = found; e > 0; e--) begin
-        m_row_tag[row][cls][e]  = m_row_tag[row][cls][e-1];
-        m_row_seen[row][cls][e] = m_row_seen[row][cls][e-1];
-      end
-    end else begin
-      old_used = m_row_used[row][cls];
-      if (old_used < ROW_ENTRIES) m_row_used[row][cls] = old_used + 1;
-      for (int e = ROW_ENTRIES - 1; e > 0; e--) begin
-        m_row_tag[row][cls][e]  = m_row_tag[row][cls][e-1];
-        m_row_seen[row][cls][e] = m_row_seen[row][cls][e-1];
-      end
+    // Every fourth access is written into slot n'[5:2]
+    if (count % 4 == 0) begin
+      slot = (count >> 2) % SLOTS;
+      m_slot_writes++;
+      m_slot_valid[row][cls][slot] = 1'b1;
+      m_slot_tag[row][cls][slot] = tag;
+      m_slot_count[row][cls][slot] = count;
+      m_slot_order[row][cls][slot] = m_slot_writes;
     end
-    m_row_tag[row][cls][0]  = tag;
-    m_row_seen[row][cls][0] = count;
 
     // Epoch close: apply the distance of the epoch before, freeze this one
     m_epoch[cls]++;
@@ -230,7 +236,7 @@ module tb_learn #(
     row = int'(set) >> (SET_W - 5);
     if (lookup && sampled_set && cfg_policy == POLICY_PDP) begin
       if (prev_sampled && prev_row == row && prev_cls == cls) n_same_row++;
-      model_sample(cls, row, 39'(s3_laddr >> SET_W));
+      model_sample(cls, row, PARTIAL_TAG_W'(s3_laddr >> SET_W));
       prev_sampled = 1;
       prev_row = row;
       prev_cls = cls;
@@ -253,8 +259,14 @@ module tb_learn #(
       exp_hit = (next % (1 << k)) == 0;
       exp_age = (m_pd[c] <= 16) || (int'(next[7:0]) < 4096 / m_pd[c]);
       checks++;
+      // Learning is defined in PDP mode only, and every switch to it clears
+      if (cfg_policy != POLICY_PDP) begin
+        exp_age = lrn_pdp_age[c];
+        pd_ignored++;
+      end
       if (lrn_psel_msb[c] !== exp_msb || lrn_brrip_hit[c] !== exp_hit ||
-          lrn_pdp_age[c] !== exp_age || int'(lrn_pd[c*7+:7]) != m_pd[c]) begin
+          lrn_pdp_age[c] !== exp_age ||
+          (cfg_policy == POLICY_PDP && int'(lrn_pd[c*7+:7]) != m_pd[c])) begin
         errors++;
         $display(
             "%0t class %0d: psel_msb %b/%b brrip_hit %b/%b pdp_age %b/%b pd %0d/%0d (design/model)",
@@ -277,7 +289,6 @@ module tb_learn #(
     int same_row_pct;
     int rows;
     int draw_pct;
-    int clear_per_mille;
     int far_pct;
     int srrip_pct;
   } knobs_t;
@@ -335,6 +346,12 @@ module tb_learn #(
     if (cls % 2 == 1 && $urandom_range(19) == 0) return 39'({$urandom, $urandom});
     i = $urandom_range(size - 1);
     if ($urandom_range(1)) i = i / 2;
+
+    // Another line with the same low 12 tag bits
+    if ($urandom_range(24) == 0) begin
+      n_alias++;
+      return pool[cls][i] ^ (39'd1 << $urandom_range(TAG_W - 1, PARTIAL_TAG_W));
+    end
     return pool[cls][i];
   endfunction
 
@@ -354,10 +371,6 @@ module tb_learn #(
     bit [38:0] tag;
     int r;
     drive_idle();
-    if ($urandom_range(999) < k.clear_per_mille) begin
-      lrn_clear = 1'b1;
-      n_clears++;
-    end
     if ($urandom_range(99) >= k.valid_pct) return;
 
     if ($urandom_range(99) < k.same_row_pct) begin
@@ -399,14 +412,25 @@ module tb_learn #(
     repeat (cycles) cycle_with(k, 1);
   endtask
 
-  task automatic pulse_clear(knobs_t k);
+  // No lookup and no check while the histories are cleared
+  task automatic quiet(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      rst_n = rst_target;
+      drive_idle();
+      #1;
+      model_step();
+    end
+  endtask
+
+  task automatic pulse_clear();
     @(negedge clk);
-    drive_random(k);
+    drive_idle();
     lrn_clear = 1'b1;
     n_clears++;
     #1;
-    check_outputs();
     model_step();
+    quiet(CLEAR_CYCLES);
   endtask
 
   task automatic set_config(int policy, int epsilon, int coverage, int epoch);
@@ -432,7 +456,6 @@ module tb_learn #(
         same_row_pct: 0,
         rows: 2,
         draw_pct: 50,
-        clear_per_mille: 0,
         far_pct: 5,
         srrip_pct: 50
     };
@@ -464,41 +487,62 @@ module tb_learn #(
     all_run = 0;
   endtask
 
-  // One class alone, every access a lookup to its own row, so that each
-  // epoch holds a whole number of run patterns. Runs of two split the reuses
-  // evenly between distances 1 and 7, and runs of one put them all at 4.
-  task automatic exact_cover(int cls, int run, int coverage);
-    knobs_t k;
-    k = '{
-        classes: 1,
-        first_cls: cls,
-        valid_pct: 100,
-        lookup_pct: 100,
-        return_pct: 0,
-        sampled_pct: 100,
-        leader_pct: 0,
-        same_row_pct: 0,
-        rows: 1,
-        draw_pct: 50,
-        clear_per_mille: 0,
-        far_pct: 0,
-        srrip_pct: 50
-    };
+  // One sampled lookup of a class to its own row
+  task automatic sampled_lookup(int cls, bit [38:0] tag);
+    @(negedge clk);
+    drive_idle();
+    s3_valid = 1'b1;
+    s3_op = $urandom_range(1) ? OP_READ : OP_WRITE;
+    s3_kind = KIND_W'($urandom_range(KIND_HIT, KIND_BYPASS));
+    s3_draw = $urandom_range(1);
+    s3_cls = 4'(cls);
+    s3_laddr = {tag[TAG_W-1:0], SET_W'(0)};
+    s3_laddr[SET_W-1-:5] = 5'(cls);
+    #1;
+    check_outputs();
+    model_step();
+  endtask
+
+  // Period of eight accesses: the line written at count 8k is reused at
+  // distance 1 and the one written at 8k + 4 at distance 3, so from epoch 1
+  // on each epoch holds as many reuses at 1 as at 3. A coverage of 8 is
+  // then met exactly at 1.
+  task automatic exact_cover(int cls, int coverage);
+    bit [38:0] pattern[8];
+    for (int i = 0; i < 8; i++) pattern[i] = 39'(1000 + 16 * cls + i);
+    pattern[1] = pattern[0];
+    pattern[7] = pattern[4];
     set_config(POLICY_PDP, 1, coverage, 1024);
-    pulse_clear(k);
-    run_len[cls]  = run;
-    run_left[cls] = 0;
-    run_line[cls] = 0;
-    run_random(k, 3 * 1024 + 4);
+    pulse_clear();
+    for (int count = 1; count <= 3 * 1024 + 4; count++) sampled_lookup(cls, pattern[count%8]);
     if (m_pd[cls] != 1) begin
       errors++;
       $display("exact coverage case of class %0d ended on PD %0d, not 1", cls, m_pd[cls]);
     end
   endtask
 
+  // One epoch of a loop over d lines for every d from 1 to 64, so that
+  // every bin fills in turn and the PD walks from 1 to 64
+  task automatic walk_bins(int cls);
+    int pd_before[BINS+1] = pd_seen;
+    set_config(POLICY_PDP, $urandom_range(3), 14, 1024);
+    pulse_clear();
+    for (int length = 1; length <= BINS + 1; length++) begin
+      int loop_length = length > BINS ? BINS : length;
+      for (int i = 0; i < 1024; i++) sampled_lookup(cls, 39'(2000 + i % loop_length));
+    end
+    for (int d = 1; d <= BINS; d++) begin
+      if (pd_seen[d] == pd_before[d]) begin
+        errors++;
+        $display("bin walk of class %0d never applied PD %0d", cls, d);
+      end
+    end
+  endtask
+
   int seed;
   int edge_cover[4] = '{0, 8, 4, 12};
   bit pd_above_16 = 0;
+  int bins_missed = 0;
   knobs_t drrip_knobs;
   knobs_t pdp_knobs;
   knobs_t mixed_knobs;
@@ -510,6 +554,8 @@ module tb_learn #(
       for (int i = 0; i < 8; i++) pool[c][i] = 39'({$urandom, $urandom});
     end
     for (int d = 0; d <= 64; d++) pd_seen[d] = 0;
+    for (int b = 0; b < BINS; b++) bin_seen[b] = 0;
+    m_slot_writes = 0;
     for (int c = 0; c < CLASSES; c++) begin
       run_len[c]  = $urandom_range(3, 12);
       run_left[c] = 0;
@@ -529,7 +575,6 @@ module tb_learn #(
         same_row_pct: 10,
         rows: 4,
         draw_pct: 30,
-        clear_per_mille: 0,
         far_pct: 0,
         srrip_pct: 50
     };
@@ -544,7 +589,6 @@ module tb_learn #(
         same_row_pct: 35,
         rows: 3,
         draw_pct: 60,
-        clear_per_mille: 0,
         far_pct: 3,
         srrip_pct: 50
     };
@@ -559,7 +603,6 @@ module tb_learn #(
         same_row_pct: 20,
         rows: 32,
         draw_pct: 40,
-        clear_per_mille: 1,
         far_pct: 2,
         srrip_pct: 50
     };
@@ -567,6 +610,7 @@ module tb_learn #(
     // Reset
     repeat (4) cycle_with(drrip_knobs, 0);
     rst_target = 1'b1;
+    quiet(CLEAR_CYCLES);
 
     // DRRIP selectors and BRRIP draws at every epsilon
     for (int e = 0; e < 4; e++) begin
@@ -583,53 +627,59 @@ module tb_learn #(
 
     // PDP learning with a short epoch, then with another coverage
     set_config(POLICY_PDP, 1, 14, 1024);
-    pulse_clear(pdp_knobs);
+    pulse_clear();
     run_random(pdp_knobs, 60000);
     set_config(POLICY_PDP, 3, 15, 1024 + $urandom_range(512));
-    pulse_clear(pdp_knobs);
+    pulse_clear();
     run_random(pdp_knobs, 40000);
     set_config(POLICY_PDP, 2, $urandom_range(15), 1024 + $urandom_range(512));
-    pulse_clear(pdp_knobs);
+    pulse_clear();
     run_random(pdp_knobs, 40000);
 
     // Coverage at its ends and at values where the sum often meets the
     // target exactly
     foreach (edge_cover[i]) begin
       set_config(POLICY_PDP, 1, edge_cover[i], 1024);
-      pulse_clear(pdp_knobs);
+      pulse_clear();
       run_random(pdp_knobs, 25000);
     end
 
-    exact_cover(6, 2, 8);
-    exact_cover(9, 1, 0);
+    exact_cover(6, 8);
+    exact_cover(9, 0);
+
+    // Every distance from 1 to 64 in turn
+    walk_bins($urandom_range(CLASSES - 1));
 
     // Clear in the middle of PDP traffic, with sampled accesses around it
-    pulse_clear(pdp_knobs);
+    pulse_clear();
     run_random(pdp_knobs, 20000);
 
     // Walks of all 16 classes queued at once
     set_config(POLICY_PDP, 0, 15, 1024);
-    pulse_clear(pdp_knobs);
+    pulse_clear();
     walk_stress(1024);
     walk_stress(1024);
 
-    // Every policy with all classes, clears at random
+    // Every policy with all classes, each after a clear
     for (int p = 0; p <= 4; p++) begin
       set_config(p, $urandom_range(3), $urandom_range(15), 1024);
-      pulse_clear(mixed_knobs);
+      pulse_clear();
       run_random(mixed_knobs, 15000);
     end
 
-    // Reset in the middle of PDP traffic, then straight back to work
+    // Reset in the middle of PDP traffic, then back to work once the
+    // histories are clear
     set_config(POLICY_PDP, 2, 12, 1024);
     run_random(pdp_knobs, 9000);
     rst_target = 1'b0;
     run_random(pdp_knobs, 4);
     rst_target = 1'b1;
+    quiet(CLEAR_CYCLES);
     run_random(pdp_knobs, 30000);
 
-    $display("learn: %0d checks, %0d reuses (%0d at distance 64 or more), %0d epochs", checks,
-             n_reuse, n_far, n_epochs);
+    for (int b = 0; b < BINS; b++) if (bin_seen[b] == 0) bins_missed++;
+    $display("learn: %0d checks, %0d reuses, %0d of %0d bins filled, %0d aliased lines, %0d epochs",
+             checks, n_reuse, BINS - bins_missed, BINS, n_alias, n_epochs);
     $display("learn: PD changed %0d times and was renewed %0d times, %0d back-to-back row accesses",
              n_pd_changes, n_pd_kept, n_same_row);
     $display("learn: %0d clears, %0d PSEL moves, %0d misses at a PSEL limit, %0d draws", n_clears,
@@ -644,8 +694,8 @@ module tb_learn #(
       errors++;
       $display("too few PD changes: %0d", n_pd_changes);
     end
-    if (n_same_row < 1000 || n_far == 0 || n_psel_moves < 1000 || n_psel_limits < 100 || n_clears < 5 ||
-        !pd_above_16) begin
+    if (n_same_row < 1000 || bins_missed != 0 || n_alias < 100 || n_psel_moves < 1000 ||
+        n_psel_limits < 100 || n_clears < 5 || !pd_above_16) begin
       errors++;
       $display("stimulus too weak");
     end
