@@ -13,6 +13,9 @@ package atc_tb_maint_pkg;
     localparam bit [31:0] CTRL_QUIESCE = 32'h100;
     localparam bit [31:0] MAINT_START = 32'h8000_0000;
     localparam bit [31:0] MAINT_RANGE = 32'h10;
+    localparam bit [11:0] REG_WB_MAINT = 12'h038;
+    localparam int WB_CAP_RESET = 7;
+    localparam int WB_MAINT_RESET = 2;
 
     atc_ref_maint_model maint_model;
     atc_maint_scoreboard maint_sb;
@@ -45,6 +48,10 @@ package atc_tb_maint_pkg;
     bit written[bit [47:0]];
     bit known[bit [47:0]];
     int known_write_percent;
+
+    // Dirty-victim streams of the partition test
+    bit stream_stop;
+    bit stream_running;
 
     function new(atc_env env);
       super.new(env);
@@ -80,6 +87,11 @@ package atc_tb_maint_pkg;
         "quiesce": test_quiesce();
         "counters_random": test_counters_random();
         "reset_mid_maint": test_reset_mid_maint();
+        "maint_partition": test_maint_partition();
+        "pdp_switch", "pdp_loop", "pdp_b2b": begin
+          atc_policy_tests policy_tests = new(env);
+          policy_tests.run_policy(base);
+        end
         default: begin
           super.run(name);
           return;
@@ -1259,6 +1271,165 @@ package atc_tb_maint_pkg;
       end
       if (env.exact_mismatches != 0)
         env.error($sformatf("%0d lookups differed from the model", env.exact_mismatches));
+    endtask
+    // ------------------------------------------------------------------
+    // Maintenance partition of the write-back buffer (design review row 15)
+
+    // Completed lookups of a class that evicted a dirty line, in [from, to)
+    function int dirty_evictions(int cls, longint from, longint to);
+      int count = 0;
+      foreach (env.trace_log[i]) begin
+        trace_event_t row = env.trace_log[i];
+        if (row.cycle < from || row.cycle >= to || row.cls != cls) continue;
+        if ((row.op == TRACE_READ || row.op == TRACE_WRITE) && row.kind != LOOKUP_WAIT &&
+            row.evict_dirty)
+          count++;
+      end
+      return count;
+    endfunction
+
+    function int lines_written_back(bit [47:0] lines[$]);
+      int count = 0;
+      foreach (lines[i]) if (write_backs_of(lines[i]) != 0) count++;
+      return count;
+    endfunction
+
+    // Full-line write misses to new lines, alternating between the classes.
+    // Once their ways are full every write evicts a dirty line.
+    task stream_dirty_victims(int streamers[2], int outstanding);
+      int index = 0;
+      stream_running = 1;
+      while (!stream_stop) begin
+        int cls = streamers[index%2];
+        bit [47:0] line = fresh_line((index / 2) % sets);
+        env.wait_outstanding_below(outstanding);
+        void'(post_write(random_id(), line, cls, random_line(), '1));
+        index++;
+      end
+      stream_running = 0;
+    endtask
+
+    // Classes 0 and another stream dirty evictions while a range clean
+    // writes back a third class's dirty lines. Cleans only take the
+    // WB_MAINT entries, so each streamer keeps its WB_CAP entries and its
+    // evictions keep their pace. Maintenance takes at most one lookup slot
+    // in eight, so each streamer must reach at least 7/8 of its eviction
+    // count without the clean in a window of equal length.
+    task test_maint_partition();
+      int window = arg("WINDOW", 6000);
+      int latency = arg("WB_LATENCY", 100);
+      int streamers[2];
+      int filler;
+      bit [38:0] first_tag;
+      bit [47:0] filler_lines[$];
+      bit [511:0] filler_data[bit [47:0]];
+      int alone[2];
+      int with_clean[2];
+      int cleaned_before;
+      int cleaned_in_window;
+      longint window_start;
+      longint done_cycle;
+      bit [31:0] status;
+
+      begin_maint();
+      expect_reg(REG_WB_CAP, WB_CAP_RESET, "WB_CAP after reset");
+      expect_reg(REG_WB_MAINT, WB_MAINT_RESET, "WB_MAINT after reset");
+      env.memory.fixed_latency = 1;
+      env.memory.min_latency = latency;
+      streamers[0] = 0;
+      streamers[1] = $urandom_range(15, 1);
+      filler = other_class(streamers[1]);
+      while (filler == 0) filler = other_class(streamers[1]);
+      env.set_way_mask(streamers[0], 16'h000F);
+      env.set_way_mask(streamers[1], 16'h00F0);
+      env.set_way_mask(filler, 16'hFF00);
+      env.wait_cycles(16);
+
+      // The filler's eight ways of every set hold dirty lines of
+      // consecutive line addresses, which one range covers
+      first_tag = random_tag() & ~39'h7;
+      for (int tag = 0; tag < 8; tag++)
+      for (int set = 0; set < sets; set++) begin
+        bit [47:0] line = line_addr(set, first_tag + 39'(tag));
+        filler_lines.push_back(line);
+        used_line[line] = 1;
+      end
+      foreach (filler_lines[i]) begin
+        bit [511:0] data = random_line();
+        env.wait_outstanding_below(16);
+        void'(post_write(random_id(), filler_lines[i], filler, data, '1));
+        filler_data[filler_lines[i]] = data;
+      end
+      env.drain();
+
+      // Streamers fill their own ways, then every write evicts
+      stream_stop = 0;
+      fork
+        stream_dirty_victims(streamers, 32);
+      join_none
+      for (int i = 0; i < 400; i++) begin
+        env.wait_cycles(100);
+        if (dirty_evictions(streamers[0], 0, env.cycle) > 100 &&
+            dirty_evictions(streamers[1], 0, env.cycle) > 100)
+          break;
+      end
+      env.progress();
+      env.wait_cycles(1000);
+
+      // Window without maintenance
+      window_start = env.cycle;
+      env.wait_cycles(window);
+      foreach (alone[k]) alone[k] = dirty_evictions(streamers[k], window_start, env.cycle);
+
+      // Window of equal length with the clean running throughout
+      capture_lines = filler_lines;
+      program_range(filler_lines[0], filler_lines.size());
+      start_maint(MAINT_CLEAN, 1, "range clean beside dirty-victim streams");
+      env.wait_cycles(200);
+      cleaned_before = lines_written_back(filler_lines);
+      window_start = env.cycle;
+      env.wait_cycles(window);
+      foreach (with_clean[k]) with_clean[k] = dirty_evictions(streamers[k], window_start, env.cycle);
+      cleaned_in_window = lines_written_back(filler_lines) - cleaned_before;
+      env.reg_read(REG_STATUS, status);
+      if (!status[STATUS_MAINT_BUSY]) env.error("the clean ended inside the measuring window");
+
+      // The clean completes while the streamers keep their entries busy.
+      // Its WB_MAINT entries alone need lines * latency / WB_MAINT cycles,
+      // and four times that is allowed.
+      wait_maint("range clean beside dirty-victim streams",
+                 4 * filler_lines.size() * latency / WB_MAINT_RESET + 20000, done_cycle);
+      stream_stop = 1;
+      while (stream_running) env.wait_cycles(1);
+      env.drain();
+
+      $display(
+          "maint_partition: dirty evictions in %0d cycles, class %0d %0d alone and %0d with the clean, class %0d %0d alone and %0d with the clean (bound 7/8)",
+          window, streamers[0], alone[0], with_clean[0], streamers[1], alone[1], with_clean[1]);
+      $display(
+          "maint_partition: the clean wrote back %0d lines in the window, %0d lines in all, done in cycle %0d",
+          cleaned_in_window, lines_written_back(filler_lines), done_cycle);
+      foreach (alone[k]) begin
+        if (alone[k] < 100)
+          env.error($sformatf("class %0d evicted only %0d dirty lines alone", streamers[k],
+                              alone[k]));
+        if (8 * with_clean[k] < 7 * alone[k])
+          env.error($sformatf(
+                    "class %0d evicted %0d dirty lines beside the clean, %0d alone, bound 7/8",
+                    streamers[k], with_clean[k], alone[k]));
+      end
+      if (cleaned_in_window < 20)
+        env.error($sformatf("the clean wrote back only %0d lines in the window", cleaned_in_window
+                  ));
+
+      // Memory held every filler line when done was reported
+      if (done_cycle >= 0) begin
+        int wrong = 0;
+        foreach (filler_lines[i])
+        if (at_done(filler_lines[i], "partition clean") != filler_data[filler_lines[i]]) wrong++;
+        if (wrong != 0) env.error($sformatf("%0d filler lines not in memory at done", wrong));
+      end
+      finish_idle();
     endtask
   endclass
 

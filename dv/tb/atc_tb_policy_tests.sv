@@ -6,6 +6,9 @@ class atc_policy_tests extends atc_tests;
   localparam int LEADER_NONE = 0;
   localparam int LEADER_SRRIP = 1;
   localparam int LEADER_BRRIP = 2;
+  localparam bit [11:0] REG_PDP_PD = 12'h080;
+  localparam int SAMPLED_SETS = 32;
+  localparam int PD_RESET = 16;
 
   bit [15:0] masks[16];
   bit [38:0] next_tag;
@@ -18,6 +21,7 @@ class atc_policy_tests extends atc_tests;
   int pd_changes;
   int last_pd[16];
   int protected_bypasses;
+  int pd_register_mismatches;
   atc_req streamer_reqs[$];
 
   // Shared with the streamer threads; locals would be copied into them
@@ -38,6 +42,7 @@ class atc_policy_tests extends atc_tests;
     highest_psel = -1;
     pd_changes = 0;
     protected_bypasses = 0;
+    pd_register_mismatches = 0;
     next_tag = 0;
   endfunction
 
@@ -47,6 +52,9 @@ class atc_policy_tests extends atc_tests;
       "repl_loop": test_repl_loop();
       "repl_scan": test_repl_scan();
       "isolation": test_isolation();
+      "pdp_switch": test_pdp_switch();
+      "pdp_loop": test_pdp_loop();
+      "pdp_b2b": test_pdp_b2b();
       default: env.error($sformatf("unknown policy test %s", base));
     endcase
   endtask
@@ -390,6 +398,7 @@ class atc_policy_tests extends atc_tests;
 
     start(1);
     env.keep_trace = 1;
+    if (policy == POLICY_PDP) program_parameters(1, arg("COVER", 14), arg("EPOCH", 4096));
     select_policy(policy);
     cls = $urandom_range(15);
     set_mask(cls, mask);
@@ -414,13 +423,25 @@ class atc_policy_tests extends atc_tests;
     end
     rate = counted == 0 ? 0.0 : 100.0 * real'(hits) / real'(counted);
     $display(
-        "repl_loop: %s, loop of %0d lines over a capacity of %0d (%0d sets x %0d ways), %0d passes, hits from pass 4 on %0d of %0d = %0.1f%% (target 40%%)",
+        "repl_loop: %s, loop of %0d lines over a capacity of %0d (%0d sets x %0d ways), %0d passes, hits from pass 4 on %0d of %0d = %0.1f%% (%s)",
         policy_name(policy), loop_lines, capacity, sets, popcount(mask), passes, hits, counted,
-        rate);
+        rate, policy == POLICY_DRRIP ? "target 40%" : "no target, measured only");
     if (counted != loop_lines * (passes - 3))
       env.error($sformatf("%0d lookups counted from pass 4 on, expected %0d", counted,
                           loop_lines * (passes - 3)));
-    if (rate < 40.0) env.error($sformatf("loop hit rate %0.1f%%, target 40%%", rate));
+    if (policy == POLICY_DRRIP && rate < 40.0)
+      env.error($sformatf("loop hit rate %0.1f%%, target 40%%", rate));
+
+    // Every hit and bypass was checked by the scoreboard in trace order.
+    // The loop puts every reuse of a set at 1.5 times its ways.
+    if (policy == POLICY_PDP) begin
+      $display("repl_loop: PDP, PD of class %0d learned %0d", cls,
+               env.sb.protecting_distance(cls));
+      if (env.sb.protecting_distance(cls) != loop_lines / sets)
+        env.error($sformatf("the loop taught PD %0d, expected %0d from its length",
+                            env.sb.protecting_distance(cls), loop_lines / sets));
+      check_pd_registers(1'b0, "after the loop");
+    end
     finish_traffic();
   endtask
 
@@ -478,6 +499,261 @@ class atc_policy_tests extends atc_tests;
       env.error($sformatf("%0d working-set lookups, expected %0d", counted, 4 * capacity));
     if (scan_hits != 0) env.error($sformatf("%0d scan lines hit", scan_hits));
     if (rate < 85.0) env.error($sformatf("working-set hit rate %0.1f%%, target 85%%", rate));
+    finish_traffic();
+  endtask
+
+  // ------------------------------------------------------------------
+  // PDP learning
+
+  // PDP_PD of every class against the model (exact runs) or the scoreboard,
+  // reported once per call
+  task check_pd_registers(bit from_model, string what);
+    bit [31:0] value;
+    bit slverr;
+    int expected;
+    string wrong = "";
+    for (int c = 0; c < 16; c++) begin
+      expected = from_model ? env.model.protecting_distance(c) : env.sb.protecting_distance(c);
+      env.apb_read(REG_PDP_PD + 12'(4 * c), value, slverr);
+      if (slverr) wrong = {wrong, $sformatf(" [%0d] PSLVERR", c)};
+      else if (value != 32'(expected))
+        wrong = {wrong, $sformatf(" [%0d] %0d not %0d", c, value, expected)};
+    end
+    if (wrong != "") begin
+      pd_register_mismatches++;
+      env.error($sformatf("%s: PDP_PD%s", what, wrong));
+    end
+  endtask
+
+  function int random_sampled_set();
+    return $urandom_range(SAMPLED_SETS - 1) << (set_w - 5);
+  endfunction
+
+  // One exact read of a class in the learning set, with other traffic now and then
+  task learn_op(bit [47:0] line, int cls, ref int count);
+    if (count % 8 == 7) policy_random_op(traffic_classes[0]);
+    if ($urandom_range(7) == 0) policy_op(1, any_offset(line), cls, random_line(), partial_strobe());
+    else policy_op(0, any_offset(line), cls);
+    count++;
+  endtask
+
+  // Design review row 14. Each switch to PDP must find the histories clear.
+  // Lines that the old mode left in a history are read first, followed by
+  // new lines only, so the model finds no reuse in epoch 0 and keeps PD 16
+  // at the end of epoch 1. A kept history would add reuses and set another
+  // PD. Epochs 1 and 2 loop over 12 and 20 lines to show learning resumes.
+  task test_pdp_switch();
+    int epoch = arg("EPOCH", 1024);
+    int cls;
+    int learn_set;
+    int count;
+    bit [47:0] old_lines[$];
+    bit [47:0] short_loop[$];
+    bit [47:0] long_loop[$];
+
+    start(1);
+    env.exact = 1;
+    env.requester.rready_rate = 70;
+    env.requester.bready_rate = 70;
+    env.memory.max_latency = 60;
+    program_parameters(arg("EPSILON", $urandom_range(3)), 14, epoch);
+    cls = $urandom_range(15);
+    learn_set = random_sampled_set();
+    set_traffic(2, 12, 1, 1);
+    while (traffic_classes[0] == cls) traffic_classes[0] = $urandom_range(15);
+    traffic_sets.push_back(learn_set);
+    for (int i = 0; i < 24; i++) old_lines.push_back(line_addr(learn_set, fresh_tag()));
+    env.note($sformatf("class %0d learns in set %0d, class %0d adds traffic", cls, learn_set,
+                       traffic_classes[0]));
+
+    for (int round = 0; round < 2; round++) begin
+      string what = round == 0 ? "LRU to PDP" : "PDP to LRU to PDP";
+
+      // The old mode loops over old_lines; the second round first fills
+      // the PDP histories with them and then leaves PDP for a while
+      count = 0;
+      if (round == 1) begin
+        while (count < 300) learn_op(old_lines[count%24], cls, count);
+        select_policy(POLICY_LRU);
+        count = 0;
+      end
+      while (count < 300) learn_op(old_lines[count%24], cls, count);
+      select_policy(POLICY_PDP);
+      check_pd_registers(1'b1, {what, ", right after the switch"});
+
+      // Epoch 0: old lines once each, then new lines
+      count = 0;
+      foreach (old_lines[i]) learn_op(old_lines[i], cls, count);
+      while (count < epoch) learn_op(line_addr(learn_set, fresh_tag()), cls, count);
+
+      // Epoch 1 loops over 12 lines, epoch 2 over 20
+      short_loop.delete();
+      long_loop.delete();
+      for (int i = 0; i < 20; i++) begin
+        bit [47:0] line = line_addr(learn_set, fresh_tag());
+        if (i < 12) short_loop.push_back(line);
+        long_loop.push_back(line);
+      end
+      while (count < 2 * epoch) learn_op(short_loop[count%12], cls, count);
+      if (env.model.protecting_distance(cls) != PD_RESET)
+        env.error($sformatf("%s: model PD %0d after epoch 1, expected %0d", what,
+                            env.model.protecting_distance(cls), PD_RESET));
+      check_pd_registers(1'b1, {what, ", after epoch 1"});
+      while (count < 3 * epoch) learn_op(long_loop[count%20], cls, count);
+      if (env.model.protecting_distance(cls) != 12)
+        env.error($sformatf("%s: model PD %0d after epoch 2, expected 12", what,
+                            env.model.protecting_distance(cls)));
+      check_pd_registers(1'b1, {what, ", after epoch 2"});
+
+      // PD 12 now steers the lookups of the long loop
+      while (count < 3 * epoch + 200) learn_op(long_loop[count%20], cls, count);
+      env.note($sformatf("%s: %0d PD changes, %0d misses bypassed protected ways so far", what,
+                         pd_changes, protected_bypasses));
+    end
+
+    if (env.exact_mismatches != 0)
+      env.error($sformatf("%0d lookups differed from the model", env.exact_mismatches));
+    if (protected_bypasses == 0) env.error("no miss bypassed protected ways");
+    check_counters(1);
+  endtask
+
+  // A class loops over the same L lines of every set, tag by tag, so that
+  // every reuse in a set is at distance L. The PD of epoch 0 applies after
+  // the last access of epoch 1, which takes 2 * EPOCH sampled accesses.
+  task test_pdp_loop();
+    int length = arg("LINES", 12);
+    int epoch = arg("EPOCH", 1024);
+    bit [15:0] mask = 16'(arg("MASK", 'hFFFF));
+    int cls;
+    int learn_passes;
+    int passes;
+    bit [38:0] tags[$];
+    longint steady_lookups = 0;
+    longint steady_hits = 0;
+    longint steady_bypasses = 0;
+    bit [31:0] learned;
+    atc_req req;
+
+    start(1);
+    env.exact = 1;
+    env.memory.max_latency = 60;
+    program_parameters(arg("EPSILON", $urandom_range(3)), arg("COVER", 14), epoch);
+    select_policy(POLICY_PDP);
+    cls = $urandom_range(15);
+    set_mask(cls, mask);
+    settle_masks();
+    for (int i = 0; i < length; i++) tags.push_back(fresh_tag());
+    learn_passes = (2 * epoch + SAMPLED_SETS * length - 1) / (SAMPLED_SETS * length);
+    passes = learn_passes + arg("STEADY", 2);
+
+    for (int pass = 0; pass < passes; pass++) begin
+      longint hits_before = env.model.hit_count(cls);
+      longint misses_before = env.model.miss_count(cls);
+      longint bypasses_before = env.model.bypass_count(cls);
+      foreach (tags[i])
+      for (int set = 0; set < sets; set++) exact_op(0, any_offset(line_addr(set, tags[i])), cls,
+                                                     0, 0, req);
+      check_pd_registers(1'b1, $sformatf("loop of %0d lines, pass %0d", length, pass));
+      env.note($sformatf("pass %0d: PD %0d, %0d hits, %0d misses, %0d bypasses", pass,
+                         env.model.protecting_distance(cls), env.model.hit_count(cls) - hits_before,
+                         env.model.miss_count(cls) - misses_before,
+                         env.model.bypass_count(cls) - bypasses_before));
+      if (pass >= learn_passes) begin
+        steady_lookups += env.model.hit_count(cls) - hits_before +
+            env.model.miss_count(cls) - misses_before;
+        steady_hits += env.model.hit_count(cls) - hits_before;
+        steady_bypasses += env.model.bypass_count(cls) - bypasses_before;
+      end
+    end
+
+    env.reg_read(REG_PDP_PD + 12'(4 * cls), learned);
+    $display(
+        "pdp_loop: %0d lines per set, %0d ways, PD learned %0d (model %0d), steady state %0d hits and %0d bypasses of %0d lookups = %0.1f%% hits",
+        length, popcount(mask), learned, env.model.protecting_distance(cls), steady_hits,
+        steady_bypasses, steady_lookups, 100.0 * real'(steady_hits) / real'(steady_lookups));
+    if (env.model.protecting_distance(cls) != length)
+      env.error($sformatf("model PD %0d after %0d passes, expected %0d from the loop",
+                          env.model.protecting_distance(cls), passes, length));
+    if (env.exact_mismatches != 0)
+      env.error($sformatf("%0d lookups differed from the model", env.exact_mismatches));
+    check_counters(1);
+  endtask
+
+  // Design review row 5. Two classes read their own lines of one sampled
+  // set back to back, one lookup a cycle, so that the sampler sees accesses
+  // of one set in consecutive cycles, of one class and of both. The
+  // scoreboard follows the trace order with its own sampler, checks every
+  // hit, victim and bypass, and gives the PD that PDP_PD must read.
+  task test_pdp_b2b();
+    int epoch = 1024;
+    int chunks = arg("CHUNKS", 6);
+    int lengths[6] = '{8, 2, 5, 8, 3, 6};
+    int classes[2];
+    int learn_set;
+    bit [47:0] lines[2][$];
+    int position[2];
+    int same_class_pairs = 0;
+    int other_class_pairs = 0;
+    int pd_values[int];
+    trace_event_t previous;
+    bit have_previous = 0;
+
+    start(1);
+    env.keep_trace = 1;
+    program_parameters(arg("EPSILON", $urandom_range(3)), 14, epoch);
+    select_policy(POLICY_PDP);
+    classes[0] = $urandom_range(15);
+    classes[1] = (classes[0] + $urandom_range(15, 1)) % 16;
+    learn_set = random_sampled_set();
+    set_mask(classes[0], 16'h00FF);
+    set_mask(classes[1], 16'hFF00);
+    settle_masks();
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < 8; i++) lines[k].push_back(line_addr(learn_set, fresh_tag()));
+      stream_reads(lines[k], classes[k], 1);
+      position[k] = 0;
+    end
+    env.drain();
+
+    for (int chunk = 0; chunk < chunks; chunk++) begin
+      int sent[2] = '{0, 0};
+      while (sent[0] < epoch || sent[1] < epoch) begin
+        int k = sent[0] >= epoch ? 1 : sent[1] >= epoch ? 0 : $urandom_range(1);
+        int burst = $urandom_range(4, 1);
+        for (int b = 0; b < burst && sent[k] < epoch; b++) begin
+          int length = lengths[(chunk+k)%6];
+          bit [47:0] line = lines[k][position[k]%length];
+          position[k]++;
+          if ($urandom_range(99) < 3) line = line_addr(learn_set, fresh_tag());
+          env.wait_outstanding_below(32);
+          env.send(make_read(8'($urandom_range(255)), any_offset(line), classes[k]));
+          sent[k]++;
+        end
+      end
+      env.drain();
+      while (!env.memory.quiet()) env.wait_cycles(1);
+      check_pd_registers(1'b0, $sformatf("back-to-back chunk %0d", chunk));
+      pd_values[env.sb.protecting_distance(classes[0])] = 1;
+      pd_values[env.sb.protecting_distance(classes[1])] = 1;
+    end
+
+    foreach (env.trace_log[i]) begin
+      trace_event_t row = env.trace_log[i];
+      if ((row.op != TRACE_READ && row.op != TRACE_WRITE) || row.kind == LOOKUP_WAIT) continue;
+      if (set_of({row.laddr, 9'h0}) != learn_set) continue;
+      if (have_previous && previous.cycle + 1 == row.cycle) begin
+        if (previous.cls == row.cls) same_class_pairs++;
+        else other_class_pairs++;
+      end
+      previous = row;
+      have_previous = 1;
+    end
+    $display(
+        "pdp_b2b: lookups of sampled set %0d in consecutive cycles: %0d of one class, %0d of two, %0d distinct PDs learned",
+        learn_set, same_class_pairs, other_class_pairs, pd_values.size());
+    if (same_class_pairs < 500 || other_class_pairs < 500)
+      env.error("too few back-to-back lookups of the sampled set");
+    if (pd_values.size() < 3) env.error("the learned PD hardly moved");
     finish_traffic();
   endtask
 
