@@ -28,6 +28,29 @@ passes, with equal hit counts in all of them.
 * ``isolation.drrip_writes``: same load against a full-line write streamer, p99 above 16 cycles
 * ``isolation.pdp_writes``: same load against a full-line write streamer, p99 above 16 cycles
 
+The tests below were written for the rebuilt sampler (16 slots per sampled
+set and class), the ``PDP_PD`` registers and the maintenance partition of the
+write-back buffer. The RTL they were run on still has the four-entry sampler,
+no ``PDP_PD`` register (its reads are answered PSLVERR) and cleans charged to
+class 0, so they fail there. They have not yet been run on the rebuilt
+learning unit and buffer.
+
+* ``policy_exact.pdp``: at SET_W 7 the sampler learns another PD than the
+  model at the end of epoch 1 and the next victims differ
+* ``pdp_switch``: ``PDP_PD`` reads are refused, and the four-entry sampler
+  cannot see the loop of 12 lines, so the PD and then the victims differ
+* ``pdp_loop.lines12``: ``PDP_PD`` reads are refused (every lookup matched)
+* ``pdp_loop.lines24``: the four-entry sampler cannot see distance 24, so
+  the PD and the following victims and bypasses differ
+* ``pdp_loop.lines40``: as ``pdp_loop.lines24`` at distance 40
+* ``pdp_b2b``: ``PDP_PD`` reads are refused, and the four-entry sampler
+  learns other PDs, so victims differ from the scoreboard's
+* ``repl_loop.pdp``: ``PDP_PD`` reads are refused (every lookup matched,
+  66.7 % hits from pass 4)
+* ``maint_partition``: ``WB_CAP`` resets to 8 and ``WB_MAINT`` is refused,
+  and the clean, charged to class 0 at its cap, writes back nothing while
+  the streamers run and never completes
+
 Proofs
 ------
 
@@ -84,6 +107,6 @@ Weaknesses
   -391 ps, so layout may find violations.
 * A clean-only maintenance command takes write-back buffer entries charged
   to class 0, so a large clean can make class 0's own dirty evictions wait.
-* The learning unit's histogram walk was exercised with walks of up to about
-  48 bins; a full 64-bin walk does not happen with four sampler entries per
-  row.
+* The learning unit testbench (``dv/unit/learn/tb_learn.sv``) models the
+  16-slot sampler and fails on the four-entry sampler of this RTL at the
+  first PDP epoch whose PD differs. It is not part of ``make test``.

@@ -190,6 +190,16 @@ Design review rows 2 and 3 (back-to-back     random_multi.hot_lines
 partial writes to one line and one bank)
 Design review row 8 (refused quota writes,   regs, random_multi.tight_quota
 a held class released)
+Replacement targets, and PDP's loop figure   repl_loop, repl_loop.pdp,
+                                             repl_scan.*
+Design review row 4 (PDP ageing draws)       policy_exact.pdp, pdp_loop.*
+Design review row 5 (back-to-back sampled    pdp_b2b, tb_learn
+accesses)
+Design review row 14 (histories cleared      policy_exact.pdp (random initial
+after reset and at a state reset)            state, 128 KiB), pdp_switch,
+                                             tb_learn
+Design review row 15 (maintenance            maint_partition
+partition of the write-back buffer)
 ===========================================  =================================
 
 Further tests
@@ -211,6 +221,22 @@ policy_exact.*                    Exact prediction of every lookup, victim,
 repl_loop                         DRRIP, a loop over 1.5 times a class's
                                   capacity; hits from the fourth pass on must
                                   reach 40 %
+repl_loop.pdp                     The same loop under PDP with EPOCH 1024
+                                  and ten passes. The hit rate is printed
+                                  beside the DRRIP figure and has no target.
+                                  The scoreboard checks every hit and bypass,
+                                  the learned PD must be the loop's 12 lines
+                                  per set, and PDP_PD must read it
+pdp_switch                        Design review row 14, exact mode: LRU to
+                                  PDP, then PDP to LRU to PDP, with the
+                                  histories of the old mode filled first
+pdp_loop.*                        Exact mode: a class loops over 12, 24 or 40
+                                  lines of every set until it has learned PD
+                                  equal to the loop length, then two more
+                                  passes of steady state
+pdp_b2b                           Design review row 5: reads of one sampled
+                                  set in consecutive cycles by one class and
+                                  by two, PD checked against the scoreboard
 repl_scan.*                       SRRIP and DRRIP, a working set of half the
                                   capacity interleaved with a scan of four
                                   times it; working-set hits must reach 85 %
@@ -244,7 +270,103 @@ counters_random                   The counter registers against the
 reset_mid_maint                   Reset during a range command and during a
                                   state reset, then an access in the first
                                   cycle the ports accept
+maint_partition                   Design review row 15: class 0 and another
+                                  class keep their dirty evictions moving
+                                  beside a range clean, and the clean
+                                  completes
 ================================  ============================================
+
+PDP learning
+~~~~~~~~~~~~
+
+The model keeps the sampler as the Interface specification describes it
+(section PDP): per sampled set and class a count and 16 slots of a valid
+bit, a 12-bit partial tag and a count, one access in four written into slot
+``n'[5:2]``, and the matching slot written last taken as the reuse. Its own
+self-test (``dv/model/test_ref_model.sv``) drives the sampler directly with
+cases whose results follow from the rules by hand: counts that are not
+multiples of 4 are not written, a reuse invalidates its slot, distance 64 is
+seen and 65 is not, tags equal in their low 12 bits alias, and a loop over
+L lines gives (N - L) / 4 reuses in bin L - 1 after N accesses for L of 1, 5,
+12, 40, 64 and 65.
+
+At the top level a test reads ``PDP_PD[c]`` of all 16 classes and compares
+each with the model (exact runs) or with the scoreboard, which keeps its own
+sampler in trace order. The learned values follow from the stimulus, and
+the tests also check that the model reached them, so a test whose stimulus
+stops teaching what it should fails as well:
+
+* ``pdp_switch``: class c reads 24 lines of a sampled set in the old mode.
+  After the switch it reads those 24 lines once and then new lines up to the
+  end of epoch 0. The model sees no reuse there and keeps PD 16 at the end of
+  epoch 1, while a history kept across the switch would add reuses and
+  change it. Epoch 1 loops over 12 lines, so the PD is 12 after epoch 2.
+  The second round fills the PDP histories before leaving PDP for LRU.
+* ``pdp_loop``: the loop reads the L lines tag by tag over all sets, so each
+  set sees every reuse at distance L and the PD must become L. The PD of
+  epoch 0 applies after 2 * EPOCH sampled accesses, which takes
+  2048 / (32 L) passes rounded up at EPOCH 1024. Every lookup of the two
+  steady-state passes after that is checked against the model, and their
+  hit rate is printed.
+* ``pdp_b2b``: 1024 reads per class and chunk, in bursts of one to four per
+  class, up to 32 in flight and every cycle offered. The loop length of each
+  class changes from chunk to chunk (8, 2, 5, 8, 3 and 6 lines). At least
+  500 pairs of lookups of the sampled set in consecutive cycles must occur
+  for one class and for two classes, and the learned PD must take at least
+  three values.
+
+The learning unit has its own testbench (``dv/unit/learn/tb_learn.sv``, run
+by the command in its first line), which keeps a reference of PSEL, the
+draws, the sampler and the PD, and compares every output every cycle. Each
+clear and reset is followed by 600 quiet cycles, because the 512 histories
+are cleared one a cycle and no lookup arrives meanwhile. PD and the ageing
+output are compared in PDP mode only, since learning in other modes is not
+specified. Besides random traffic with aliased partial tags it runs two
+fixed cases:
+
+* A walk over every bin: one epoch of a loop over d lines for d from 1 to
+  64, so that each PD from 1 to 64 is applied in turn.
+* Exact coverage: a period of eight accesses whose two sampled lines are
+  reused at distances 1 and 3, so from epoch 1 on half the reuses are at 1
+  and COVER 8 is met exactly there, giving PD 1.
+
+Maintenance partition
+~~~~~~~~~~~~~~~~~~~~~
+
+In ``maint_partition`` a third class fills eight ways of every set with
+dirty lines of consecutive addresses. Class 0 and one other class each own
+four ways and stream full-line write misses to new lines, so once their ways
+are full every lookup evicts a dirty line and takes a write-back buffer
+entry under ``WB_CAP``. Memory answers write-backs after a fixed 100 cycles.
+The dirty evictions of each streamer are counted over 6,000 cycles without
+maintenance and over 6,000 cycles while a range clean of the third class's
+lines runs. A clean takes only the ``WB_MAINT`` entries, so the streamers
+keep their own, and maintenance takes at most one lookup slot in eight.
+Each streamer must therefore reach at least 7/8 of its count without the
+clean. The clean must also write back at least 20 lines in the window, still
+be busy at its end, and complete, with the streamers still running, within
+four times the ``lines * 100 / WB_MAINT`` cycles that its entries alone
+need. Memory must hold every cleaned line when done is reported, and the
+test checks the reset values of ``WB_CAP`` (7) and ``WB_MAINT`` (2).
+
+The further tests add these plusargs:
+
+=================  =========================================================
+Plusarg            Meaning
+=================  =========================================================
+``+POLICY``        CTRL.POLICY of the test
+``+EPSILON``       EPSILON register (random when absent)
+``+COVER``         PDP_CFG.COVER
+``+EPOCH``         PDP_CFG.EPOCH
+``+LINES``         Lines per set of ``pdp_loop``
+``+MASK``          Way mask of the looping class
+``+STEADY``        Passes of ``pdp_loop`` after the PD has been learned
+``+PASSES``        Passes of ``repl_loop``
+``+CHUNKS``        Chunks of 1024 reads per class in ``pdp_b2b``
+``+WINDOW``        Measuring window of ``maint_partition`` in cycles
+``+WB_LATENCY``    Write-back latency of memory in ``maint_partition``
+``+MAX_ERRORS``    Errors after which the test stops (default 30)
+=================  =========================================================
 
 Not covered here
 ----------------

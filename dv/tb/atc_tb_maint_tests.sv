@@ -79,6 +79,7 @@ package atc_tb_maint_pkg;
           break;
         end
       env.test_name = name;
+      env.max_errors = arg("MAX_ERRORS", env.max_errors);
       case (base)
         "maint_setway": test_maint_setway();
         "maint_range": test_maint_range();

@@ -47,6 +47,7 @@ class atc_policy_tests extends atc_tests;
   endfunction
 
   task run_policy(string base);
+    env.max_errors = arg("MAX_ERRORS", env.max_errors);
     case (base)
       "policy_exact": test_policy_exact();
       "repl_loop": test_repl_loop();
