@@ -315,6 +315,27 @@ stops teaching what it should fails as well:
   for one class and for two classes, and the learned PD must take at least
   three values.
 
+The loop figures below come from the list's seeds at SET_W 7. They were
+measured on an RTL that still had the four-entry sampler. In the
+``repl_loop`` runs every lookup matched the scoreboard, and the ``pdp_loop``
+figures are the model's, which the RTL must match lookup by lookup.
+
+==================  ========================================  ===============
+Test                Loop                                      Hits
+==================  ========================================  ===============
+repl_loop           DRRIP, 1.5 times 8 ways, from pass 4      43.8 %
+repl_loop.pdp       PDP, 1.5 times 8 ways, from pass 4        66.7 %
+pdp_loop.lines12    PDP, 12 lines per set, 16 ways            100 %
+pdp_loop.lines24    PDP, 24 lines per set, 16 ways            23.1 %
+pdp_loop.lines40    PDP, 40 lines per set, 16 ways            7.9 %
+==================  ========================================  ===============
+
+The ``pdp_loop`` figures cover the two passes after the PD was learned. At
+24 and 40 lines a protected line loses a step with probability
+floor(4096 / PD) / 256 per access, so it stays protected for about 22.6 and
+37.6 of its class's accesses on average, fewer than the PD of 24 and 40.
+Most lines are then unprotected, and replaced, just before their reuse.
+
 The learning unit has its own testbench (``dv/unit/learn/tb_learn.sv``, run
 by the command in its first line), which keeps a reference of PSEL, the
 draws, the sampler and the PD, and compares every output every cycle. Each
