@@ -299,12 +299,12 @@ class atc_ref_pdp extends atc_ref_policy;
       history_count[row][cls] = 0;
       for (int slot = 0; slot < SLOTS; slot++) begin
         slot_valid[row][cls][slot] = 1'b0;
-        slot_tag[row][cls][slot] = '0;
+        slot_tag[row][cls][slot]   = '0;
         slot_count[row][cls][slot] = 0;
         slot_order[row][cls][slot] = 0;
       end
     end
-    writes = 0;
+    writes  = 0;
     updates = 0;
     reset_draws();
   endfunction
@@ -392,7 +392,7 @@ class atc_ref_pdp extends atc_ref_policy;
       int slot = (count >> 2) % SLOTS;
       writes++;
       slot_valid[row][cls][slot] = 1'b1;
-      slot_tag[row][cls][slot] = tag;
+      slot_tag[row][cls][slot]   = tag;
       slot_count[row][cls][slot] = count;
       slot_order[row][cls][slot] = writes;
     end

@@ -706,8 +706,8 @@ module test_ref_model;
       int expected = length <= 64 ? (accesses - length) / 4 : 0;
       pdp.reset();
       for (int n = 0; n < accesses; n++) pdp.complete(0, sampler_line(n % length, 0), cls, 1);
-      check(pdp.reuse_count(cls) == expected &&
-            (expected == 0 || pdp.bin_total(cls, length - 1) == expected), $sformatf(
+      check(pdp.reuse_count(cls) == expected && (expected == 0 || pdp.bin_total(cls, length - 1
+            ) == expected), $sformatf(
             "sampler: loop over %0d lines, %0d reuses, expected %0d in bin %0d",
             length,
             pdp.reuse_count(

@@ -78,7 +78,7 @@ package atc_tb_maint_pkg;
           base = name.substr(0, i - 1);
           break;
         end
-      env.test_name = name;
+      env.test_name  = name;
       env.max_errors = arg("MAX_ERRORS", env.max_errors);
       case (base)
         "maint_setway": test_maint_setway();
@@ -1350,11 +1350,11 @@ package atc_tb_maint_pkg;
       // consecutive line addresses, which one range covers
       first_tag = random_tag() & ~39'h7;
       for (int tag = 0; tag < 8; tag++)
-      for (int set = 0; set < sets; set++) begin
-        bit [47:0] line = line_addr(set, first_tag + 39'(tag));
-        filler_lines.push_back(line);
-        used_line[line] = 1;
-      end
+        for (int set = 0; set < sets; set++) begin
+          bit [47:0] line = line_addr(set, first_tag + 39'(tag));
+          filler_lines.push_back(line);
+          used_line[line] = 1;
+        end
       foreach (filler_lines[i]) begin
         bit [511:0] data = random_line();
         env.wait_outstanding_below(16);
@@ -1370,8 +1370,11 @@ package atc_tb_maint_pkg;
       join_none
       for (int i = 0; i < 400; i++) begin
         env.wait_cycles(100);
-        if (dirty_evictions(streamers[0], 0, env.cycle) > 100 &&
-            dirty_evictions(streamers[1], 0, env.cycle) > 100)
+        if (dirty_evictions(
+                streamers[0], 0, env.cycle
+            ) > 100 && dirty_evictions(
+                streamers[1], 0, env.cycle
+            ) > 100)
           break;
       end
       env.progress();
@@ -1388,9 +1391,10 @@ package atc_tb_maint_pkg;
       start_maint(MAINT_CLEAN, 1, "range clean beside dirty-victim streams");
       env.wait_cycles(200);
       cleaned_before = lines_written_back(filler_lines);
-      window_start = env.cycle;
+      window_start   = env.cycle;
       env.wait_cycles(window);
-      foreach (with_clean[k]) with_clean[k] = dirty_evictions(streamers[k], window_start, env.cycle);
+      foreach (with_clean[k])
+        with_clean[k] = dirty_evictions(streamers[k], window_start, env.cycle);
       cleaned_in_window = lines_written_back(filler_lines) - cleaned_before;
       env.reg_read(REG_STATUS, status);
       if (!status[STATUS_MAINT_BUSY]) env.error("the clean ended inside the measuring window");
@@ -1412,12 +1416,15 @@ package atc_tb_maint_pkg;
           cleaned_in_window, lines_written_back(filler_lines), done_cycle);
       foreach (alone[k]) begin
         if (alone[k] < 100)
-          env.error($sformatf("class %0d evicted only %0d dirty lines alone", streamers[k],
-                              alone[k]));
+          env.error($sformatf("class %0d evicted only %0d dirty lines alone", streamers[k], alone[k]
+                    ));
         if (8 * with_clean[k] < 7 * alone[k])
           env.error($sformatf(
                     "class %0d evicted %0d dirty lines beside the clean, %0d alone, bound 7/8",
-                    streamers[k], with_clean[k], alone[k]));
+                    streamers[k],
+                    with_clean[k],
+                    alone[k]
+                    ));
       end
       if (cleaned_in_window < 20)
         env.error($sformatf("the clean wrote back only %0d lines in the window", cleaned_in_window

@@ -64,44 +64,44 @@ module tb_learn #(
   );
 
   // Reference model of the learned state
-  int        m_psel            [    CLASSES];
-  bit [15:0] m_lfsr            [    CLASSES];
-  int        m_pd              [    CLASSES];
-  int        m_epoch           [    CLASSES];
-  int        m_hist            [    CLASSES] [   BINS];
-  bit        m_pend_valid      [    CLASSES];
-  int        m_pend            [    CLASSES];
+  int                         m_psel            [    CLASSES];
+  bit     [             15:0] m_lfsr            [    CLASSES];
+  int                         m_pd              [    CLASSES];
+  int                         m_epoch           [    CLASSES];
+  int                         m_hist            [    CLASSES] [   BINS];
+  bit                         m_pend_valid      [    CLASSES];
+  int                         m_pend            [    CLASSES];
 
   // Sampler: per sampled set and class, the access count and 16 slots
-  int                     m_row_count [SAMPLE_SETS] [CLASSES];
-  bit                     m_slot_valid[SAMPLE_SETS] [CLASSES] [SLOTS];
-  bit [PARTIAL_TAG_W-1:0] m_slot_tag  [SAMPLE_SETS] [CLASSES] [SLOTS];
-  int                     m_slot_count[SAMPLE_SETS] [CLASSES] [SLOTS];
-  longint                 m_slot_order[SAMPLE_SETS] [CLASSES] [SLOTS];
-  longint                 m_slot_writes;
+  int                         m_row_count       [SAMPLE_SETS] [CLASSES];
+  bit                         m_slot_valid      [SAMPLE_SETS] [CLASSES] [SLOTS];
+  bit     [PARTIAL_TAG_W-1:0] m_slot_tag        [SAMPLE_SETS] [CLASSES] [SLOTS];
+  int                         m_slot_count      [SAMPLE_SETS] [CLASSES] [SLOTS];
+  longint                     m_slot_order      [SAMPLE_SETS] [CLASSES] [SLOTS];
+  longint                     m_slot_writes;
 
   // Statistics that show the run did something
-  int        errors = 0;
-  int        checks = 0;
-  int        n_reuse = 0;
-  int        n_alias = 0;
-  int        bin_seen          [       BINS];
-  int        n_epochs = 0;
-  int        n_pd_changes = 0;
-  int        n_pd_kept = 0;
-  int        n_same_row = 0;
-  int        n_clears = 0;
-  int        n_psel_moves = 0;
-  int        n_psel_limits = 0;
-  int        n_draws = 0;
-  int        n_brrip_hits = 0;
-  int        pd_ignored = 0;
-  int        pd_seen           [         65];
+  int                         errors = 0;
+  int                         checks = 0;
+  int                         n_reuse = 0;
+  int                         n_alias = 0;
+  int                         bin_seen          [       BINS];
+  int                         n_epochs = 0;
+  int                         n_pd_changes = 0;
+  int                         n_pd_kept = 0;
+  int                         n_same_row = 0;
+  int                         n_clears = 0;
+  int                         n_psel_moves = 0;
+  int                         n_psel_limits = 0;
+  int                         n_draws = 0;
+  int                         n_brrip_hits = 0;
+  int                         pd_ignored = 0;
+  int                         pd_seen           [         65];
 
-  bit        rst_target = 1'b0;
-  bit        prev_sampled;
-  int        prev_row;
-  int        prev_cls;
+  bit                         rst_target = 1'b0;
+  bit                         prev_sampled;
+  int                         prev_row;
+  int                         prev_cls;
 
   function automatic bit [15:0] lfsr_advance(bit [15:0] r);
     bit feedback;
@@ -167,7 +167,7 @@ module tb_learn #(
       slot = (count >> 2) % SLOTS;
       m_slot_writes++;
       m_slot_valid[row][cls][slot] = 1'b1;
-      m_slot_tag[row][cls][slot] = tag;
+      m_slot_tag[row][cls][slot]   = tag;
       m_slot_count[row][cls][slot] = count;
       m_slot_order[row][cls][slot] = m_slot_writes;
     end
