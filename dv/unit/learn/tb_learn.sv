@@ -95,7 +95,6 @@ module tb_learn #(
   int                         n_psel_limits = 0;
   int                         n_draws = 0;
   int                         n_brrip_hits = 0;
-  int                         pd_ignored = 0;
   int                         pd_seen           [         65];
 
   bit                         rst_target = 1'b0;
@@ -260,10 +259,7 @@ module tb_learn #(
       exp_age = (m_pd[c] <= 16) || (int'(next[7:0]) < 4096 / m_pd[c]);
       checks++;
       // Learning is defined in PDP mode only, and every switch to it clears
-      if (cfg_policy != POLICY_PDP) begin
-        exp_age = lrn_pdp_age[c];
-        pd_ignored++;
-      end
+      if (cfg_policy != POLICY_PDP) exp_age = lrn_pdp_age[c];
       if (lrn_psel_msb[c] !== exp_msb || lrn_brrip_hit[c] !== exp_hit ||
           lrn_pdp_age[c] !== exp_age ||
           (cfg_policy == POLICY_PDP && int'(lrn_pd[c*7+:7]) != m_pd[c])) begin
