@@ -195,8 +195,8 @@ Replacement targets, and PDP's loop figure   repl_loop, repl_loop.pdp,
 Design review row 4 (PDP ageing draws)       policy_exact.pdp, pdp_loop.*
 Design review row 5 (back-to-back sampled    pdp_b2b, tb_learn
 accesses)
-Design review row 14 (histories cleared      policy_exact.pdp (random initial
-after reset and at a state reset)            state, 128 KiB), pdp_switch,
+Design review row 14 (histories cleared      pdp_switch, policy_exact.pdp
+after reset and at a state reset)            (random initial state, 128 KiB),
                                              tb_learn
 Design review row 15 (maintenance            maint_partition
 partition of the write-back buffer)
@@ -396,3 +396,11 @@ No top-level test writes back a dirty line with an uncorrectable word or
 gets an error B on a write-back, so the poison table is checked only by the
 MSHR file's own testbench. Layout, gate-level simulation and equivalence
 checks are not run.
+
+PDP can only be entered through a policy change, whose state reset clears
+the sampler histories too, so at the top level the clearing after reset is
+never seen alone. The learning unit testbench checks it with a reset in the
+middle of PDP traffic. The rule that takes the matching slot written last
+cannot be told apart at the ports either: a reuse invalidates its slot
+before the access writes a new one, so no two valid slots of one history
+ever hold the same partial tag.
