@@ -21,7 +21,6 @@ class atc_policy_tests extends atc_tests;
   int pd_changes;
   int last_pd[16];
   int protected_bypasses;
-  int pd_register_mismatches;
   atc_req streamer_reqs[$];
 
   // Shared with the streamer threads; locals would be copied into them
@@ -42,7 +41,6 @@ class atc_policy_tests extends atc_tests;
     highest_psel = -1;
     pd_changes = 0;
     protected_bypasses = 0;
-    pd_register_mismatches = 0;
     next_tag = 0;
   endfunction
 
@@ -526,10 +524,7 @@ class atc_policy_tests extends atc_tests;
       else if (value != 32'(expected))
         wrong = {wrong, $sformatf(" [%0d] %0d not %0d", c, value, expected)};
     end
-    if (wrong != "") begin
-      pd_register_mismatches++;
-      env.error($sformatf("%s: PDP_PD%s", what, wrong));
-    end
+    if (wrong != "") env.error($sformatf("%s: PDP_PD%s", what, wrong));
   endtask
 
   function int random_sampled_set();
