@@ -49,6 +49,29 @@ overrun the pipeline, so those variants are expected to keep failing.
 * ``isolation.drrip_writes_light``: as ``isolation.lru_light``; p99 9 cycles
 * ``isolation.pdp_writes_light``: as ``isolation.lru_light``; p99 8 cycles
 
+The tests below were written for the rebuilt sampler (16 slots per sampled
+set and class), the ``PDP_PD`` registers and the maintenance partition of the
+write-back buffer. The RTL they were run on still has the four-entry sampler,
+no ``PDP_PD`` register (its reads are answered PSLVERR) and cleans charged to
+class 0, so they fail there. They have not yet been run on the rebuilt
+learning unit and buffer.
+
+* ``policy_exact.pdp``: at SET_W 7 the sampler learns another PD than the
+  model at the end of epoch 1 and the next victims differ
+* ``pdp_switch``: ``PDP_PD`` reads are refused, and the four-entry sampler
+  cannot see the loop of 12 lines, so the PD and then the victims differ
+* ``pdp_loop.lines12``: ``PDP_PD`` reads are refused (every lookup matched)
+* ``pdp_loop.lines24``: the four-entry sampler cannot see distance 24, so
+  the PD and the following victims and bypasses differ
+* ``pdp_loop.lines40``: as ``pdp_loop.lines24`` at distance 40
+* ``pdp_b2b``: ``PDP_PD`` reads are refused, and the four-entry sampler
+  learns other PDs, so victims differ from the scoreboard's
+* ``repl_loop.pdp``: ``PDP_PD`` reads are refused (every lookup matched,
+  66.7 % hits from pass 4)
+* ``maint_partition``: ``WB_CAP`` resets to 8 and ``WB_MAINT`` is refused,
+  and the clean, charged to class 0 at its cap, writes back nothing while
+  the streamers run and never completes
+
 The tests below check the tracker quotas, the room outputs, the replay
 queue and the write-back buffer copy, which this build does not have yet.
 Each fails for that reason.
@@ -143,3 +166,6 @@ Weaknesses
   -391 ps, so layout may find violations.
 * The register unit bench (``dv/unit/regs``) is run by hand, like the other
   unit benches, and not by ``make test``.
+* The learning unit testbench (``dv/unit/learn/tb_learn.sv``) models the
+  16-slot sampler and fails on the four-entry sampler of this RTL at the
+  first PDP epoch whose PD differs. It is not part of ``make test``.

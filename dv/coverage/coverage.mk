@@ -18,7 +18,7 @@ COV_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) \
 	-Irtl -Idv/model -Idv/tb --coverage-line --coverage-user
 COV_SRCS := $(shell cat $(RTL_F) $(CHK_F) $(COV_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') \
-	$(wildcard rtl/*.vh dv/model/*.svh dv/tb/*.svh)
+	$(wildcard rtl/*.vh dv/model/*.svh dv/model/*.sv dv/tb/*.svh dv/tb/*.sv)
 
 .PHONY: coverage
 
