@@ -48,7 +48,7 @@ lint:
 # Self-checking tests in both simulators
 test: test-verilator test-event
 
-$(BUILD)/vl_%/Vtb_slc: $(shell cat $(RTL_F) $(CHK_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard rtl/*.vh dv/model/*.svh dv/tb/*.svh)
+$(BUILD)/vl_%/Vtb_slc: $(shell cat $(RTL_F) $(CHK_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard rtl/*.vh dv/model/*.svh dv/model/*.sv dv/tb/*.svh dv/tb/*.sv)
 	@mkdir -p $(BUILD)/vl_$*
 	$(VERILATOR) $(VL_TB_FLAGS) -GSET_W=$* -f $(RTL_F) -f $(CHK_F) -f $(TB_F) \
 	  --top-module tb_slc -Mdir $(BUILD)/vl_$* -o Vtb_slc > $(BUILD)/vl_$*/build.log 2>&1 \

@@ -90,8 +90,10 @@ Upstream requests
 
 Requests are single-beat whole lines (AxLEN = 0). The slice accepts one AR
 and one AW per cycle. Each accepted request holds a read tracker (64) or a
-write tracker (32) until its response has been sent, and the trackers are
-shared by the classes under the quotas below. W beats are accepted in AW
+write tracker (32) until its response (the last R beat, or the B) is
+presented. The tracker is free from the first cycle in which RVALID or
+BVALID shows that response, whether or not it is taken then. The trackers
+are shared by the classes under the quotas below. W beats are accepted in AW
 handshake order, each only after its AW has entered a write tracker (WREADY
 may wait for the matching AW).
 
@@ -116,11 +118,14 @@ holds, or zero). Write trackers follow the same rule with ``WR_QUOTA``. The
 rule is the one of the MSHR quotas, so every class can always take its
 reserve.
 
-``s_axi_arroom[c]`` is high in a cycle exactly when a read of class ``c``
+``s_axi_arroom[c]`` is high in a cycle only when a read of class ``c``
 presented in that cycle, with ARREADY high, would enter a tracker in that
-cycle. It is a register, computed from the trackers held and the requests
-waiting at the end of the previous cycle. ``s_axi_awroom`` is the same for
-writes. Both are low while ARREADY or AWREADY is held low by reset, the init
+cycle. It is a register, computed from the trackers held at the end of the
+previous cycle. It is low when class ``c`` may not take a tracker, and also
+while any request waits in the holding buffer, because whether a new
+request may pass a waiting one depends on its ID. With the buffer empty the
+bit is exact: high when class ``c`` may take a tracker. ``s_axi_awroom`` is
+the same for writes. Both are low while ARREADY or AWREADY is held low by reset, the init
 sweep, a state reset or ``CTRL.QUIESCE``.
 
 An interconnect that presents a request only when its class's room bit is
@@ -130,10 +135,10 @@ interconnect that ignores the bits can fill the holding buffer with requests
 of a class that has no room. The channel then stalls until that class frees
 a tracker, and requests of other classes wait behind it. For example, with
 ``RD_QUOTA[3].MAX`` = 8 and eight reads of class 3 in flight, a ninth read
-of class 3 and a read of class 5 presented after it both wait in the
-holding buffer. The class 5 read enters a tracker in the next cycle, because
-it may pass the class 3 read, and a third request presented then is accepted
-into the buffer. A fourth sees ARREADY low until a class 3 read completes.
+of class 3 waits in the holding buffer. A read of class 5 presented next
+enters a tracker at its handshake, because it may pass the class 3 read.
+A tenth read of class 3 then fills the buffer, and ARREADY stays low until a
+class 3 read completes.
 
 * A read returns the whole 64-byte line in one beat, byte ``i`` of the line
   on RDATA[8i+7:8i], whatever ARSIZE and the low address bits are.
@@ -345,7 +350,9 @@ history: an 8-bit access count ``n`` and 16 slots, each holding a valid bit,
 a 12-bit partial tag and the count at which it was written. The partial tag
 of a line is its line address bits [SET_W+11:SET_W], the low 12 bits of the
 tag. An access is a completed read or write lookup (trace kind 0 to 4) of
-class c in a sampled set. It is handled in three steps:
+class c in a sampled set while ``CTRL.POLICY`` is PDP. Under the other
+policies nothing is sampled, so histories, histograms, epoch counts and
+``PD`` keep their reset values. An access is handled in three steps:
 
 1. The count becomes ``n' = n + 1`` (modulo 256).
 2. The valid slots whose partial tag equals the line's are searched. If one
@@ -582,9 +589,11 @@ Notes on the registers:
   read and 32 write trackers: a write that would make MAX zero or larger
   than the tracker count, RESERVE larger than MAX, or the sum of all RESERVE
   fields larger than 63 (reads) or 31 (writes) is refused with PSLVERR and
-  changes nothing. A new quota applies from the cycle after the write. A
-  class that holds more trackers than a lowered MAX keeps them and takes no
-  new one until it is below.
+  changes nothing. A new quota applies, and the room bits follow it, from
+  the fourth cycle after the write's access phase. Requests presented in the
+  three cycles before may be judged by either quota. A class that holds more
+  trackers than a lowered MAX keeps them and takes no new one until it is
+  below.
 * The write-back buffer is split between the classes and maintenance.
   ``WB_MAINT`` entries are kept for maintenance write-backs, and the classes
   share the other ``16 - WB_MAINT``, each class holding at most ``WB_CAP``
@@ -608,7 +617,10 @@ Notes on the registers:
   policies not yet built. A change starts a state reset: every set's state
   row returns to its initial value, and ``PSEL``, ``PD``, histograms and
   LFSRs return to their reset values, while ``STATUS.STATE_RESET`` is 1.
-  Tags and data are kept.
+  ``STATE_RESET`` falls when both the state sweep and the clear of the PDP
+  sampler histories have finished. Tags and data are kept. A policy write
+  during the init sweep, a state reset or the history clear is refused with
+  PSLVERR.
 * ``PDP_CFG.EPOCH`` is at least 1024; smaller values are refused with
   PSLVERR.
 * ``PDP_CFG`` resets to 0x1000000E (EPOCH 4096, COVER 14).
@@ -665,8 +677,9 @@ compete each is granted at least every second slot, and maintenance takes at
 most one in eight. The latency guarantee therefore holds for a protected
 class that offers at most one read hit every three cycles on average, with
 at least two and at most four cycles between its requests, presented
-through the room bits: its 99th-percentile latency from ARVALID to the R
-beat is at most 16 cycles, and its hit count equals its count when it runs
+through the room bits, and with a read-tracker reserve that covers its reads
+in flight (``RD_QUOTA.RESERVE`` of 8 in the tests): its 99th-percentile
+latency from ARVALID to the R beat is at most 16 cycles, and its hit count equals its count when it runs
 alone, in LRU, DRRIP and PDP modes, while one other class streams misses at
 its full MSHR maximum (up to 30) or full-line write misses. A protected load
 near one read every two cycles or above leaves too few slots for the

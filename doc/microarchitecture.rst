@@ -17,17 +17,21 @@ Units
 =================  ===============================================================
 Module             Owns
 =================  ===============================================================
-``atc_frontend``   AR/AW/W acceptance, read tracker (64), write tracker (32),
-                   write data buffer (32 lines and strobes), per-ID order links,
-                   per-class queues, per-class return queues, issue arbiter,
-                   data write queue credits
+``atc_frontend``   AR/AW/W acceptance, a holding buffer per address channel
+                   (``atc_fe_hold``), read tracker (64), write tracker (32),
+                   their class quotas (``atc_fe_quota``), write data buffer
+                   (32 lines and strobes), per-ID order links, per-class
+                   queues, per-class return queues, issue arbiter, data write
+                   queue credits
 ``atc_tagpipe``    S1 to S3, tag RAM, state RAM, same-set forwarding, S3
                    decision, the replacement engine ``atc_repl``
 ``atc_mshr``       32 MSHRs, address CAM, pending-way masks, line buffers with
-                   byte masks, fill requests, install requests, waiter counts
+                   byte masks, fill and copy requests, install requests,
+                   waiter counts, poison table
 ``atc_data``       four data banks with SECDED, stages D1 to D4, data write
                    queue, write-back buffer writes
-``atc_wbb``        write-back buffer (16), its CAM, downstream write requests
+``atc_wbb``        write-back buffer (16), its CAM, downstream write requests,
+                   copies into MSHRs, class caps and maintenance partition
 ``atc_memif``      downstream AR/R/AW/W/B
 ``atc_resp``       per-entry response state, read reorder buffer, copy engine,
                    R and B schedulers
@@ -65,6 +69,64 @@ D4       Partial-write merge and re-encode, every array write pushed
 An unloaded read hit is accepted at clock edge 0, issued at edge 1, and its
 data reaches the R output register at edge 7, so RVALID is seen in the eighth
 cycle after the AR handshake.
+
+Acceptance
+----------
+
+AR and AW each pass a two-entry holding buffer on their way into the
+trackers. At most one request a channel enters a tracker in a cycle. The
+candidates are the waiting entries and the request of this cycle's
+handshake, in age order, and the oldest one whose class may take a tracker
+goes. The younger entry may go ahead of the older one only when their IDs
+differ, and the new request only when no waiting entry carries its ID. We
+compare no classes, because a waiting entry of the new request's class
+cannot go either. With the buffer empty a request enters in its handshake
+cycle, so the timing above holds. A request that enters a tracker has its
+order links formed and its class queue pushed, and ``rd_alloc_*``/
+``wr_alloc_*`` report it one cycle later. Because same-ID requests never
+overtake each other, the links follow acceptance order.
+
+The quota answer ``may_take`` (one bit a class) is a flop computed in the
+previous cycle. Each quota unit keeps the per-class counts, the free count
+and the sum of unused reserves in flops. It compares each count moved by -1,
+0 and +1 against the reserve and maximum, and the cycle's single allocation
+and release only select among those results. Entry classes are kept in the
+quota unit, so a release needs only the tracker index. The answer also
+requires a free tracker, which the reserves alone do not guarantee after
+software has raised one. A written maximum is used one cycle after the
+register, as in the MSHR file. A written reserve reaches the shared-pool part
+a cycle later, because the sum is registered.
+
+ARREADY, AWREADY and the room bits are flops too, computed from the state
+after this cycle's moves and the quota answer for the next cycle:
+
+====================  ==========================================================
+Output                High in the next cycle when
+====================  ==========================================================
+``s_axi_arready``     the buffer will hold at most one entry, or two of which
+                      one will enter a tracker
+``s_axi_arroom[c]``   the buffer will be empty and class ``c`` may take a
+                      tracker
+====================  ==========================================================
+
+The write channel is the same. Both are gated with ``accept_en``. While
+anything waits, every room bit is low, even for a class that could enter,
+because the request presented might carry the waiting entry's ID. An
+interconnect that presents only requests whose room bit is set keeps the
+buffer empty, and the bits are then exact. For example, with class 3 at its
+maximum a class 3 read waits in the buffer. A class 5 read with another ID
+presented in the next cycle enters at once, but ``s_axi_arroom[5]`` was low.
+
+The W queue is written at the AW handshake and holds 34 writes, the 32
+trackers and the two buffer entries. A write's tracker index is filled in
+when it enters a tracker, and WREADY stays low while the write at the head
+has none, so a waiting write holds back its own beats and those of later
+writes. This cannot deadlock under the register rules. A write waits either
+at its class's maximum or for the shared pool. In the first case every
+tracker of its class belongs to an older write. In the second, writes that
+pass it cannot take pool entries, so the trackers held above the reserves
+belong to older writes. Either way older writes, whose beats come first,
+free what it waits for.
 
 Operations
 ----------
@@ -179,8 +241,11 @@ install's line, way and bypass flag. ``mshr_free_valid``/``mshr_free_idx``
 name an entry that an allocation may take in this cycle, and
 ``mshr_alloc_ok[c]`` says whether class ``c`` may allocate under its quota.
 The write-back buffer answers ``wbb_lk_hit``/``wbb_lk_idx`` (newest entry of
-the line)/``wbb_lk_full``, and offers ``wbb_free_valid``/``wbb_free_idx``
-with ``wbb_alloc_ok[c]`` under the class cap.
+the line)/``wbb_lk_full``, and offers ``wbb_free_valid``/``wbb_free_idx``.
+``wbb_alloc_ok[c]`` says that class ``c`` may take an entry and
+``wbb_maint_ok`` that a maintenance clean may (see the buffer's limits
+below). Both are combinational from the buffer's counts and already include
+a free entry.
 
 Fill and write-back
 ~~~~~~~~~~~~~~~~~~~
@@ -189,9 +254,68 @@ The MSHR file asks for fills on ``fill_req_*`` (valid/ready). The memory
 manager returns beats on ``fill_*`` with the MSHR index, the beat number and
 the response, in any order between MSHRs. Fill beats never overwrite bytes
 that a write merged. The write-back buffer asks for downstream writes on
-``wb_req_*``; the memory manager reads its beats on ``wb_rd_*`` (data one
-cycle after the request) and reports each B on ``wb_done_*``. A bypassed
-write's B is passed on as ``wbb_bdone_*``.
+``wb_req_*``; the memory manager asks for each W beat on ``wb_rd_en``, the
+buffer grants it on ``wb_rd_ready`` and the beat comes one cycle after the
+grant. Each B is reported on ``wb_done_*``. A bypassed write's B is passed on
+as ``wbb_bdone_*``.
+
+An MSHR allocated with ``s3_copy`` is filled from buffer entry
+``s3_copy_idx`` instead of memory. The MSHR file keeps copy requests in
+allocation order in a queue of their own and offers the oldest on
+``wbcp_req_*``. The buffer grants it once the entry's data has been written
+by the data unit (D4 of the operation that took the entry) and returns the
+whole line one cycle later on ``wbcp_valid``/``wbcp_mshr``/``wbcp_data``.
+The MSHR merges it like both fill beats with OKAY, under its write bytes.
+A line that is in the poison table when the copy arrives fails like a
+failed fill, because the data unit reports a poisoned victim only in D4,
+after an MSHR allocated right behind the eviction has passed S3.
+
+The buffer RAM has one read port for the W beats and the copies. When both
+ask in one cycle the side that was not granted last wins, so a waiting
+request is granted in the next cycle at the latest. For example, while
+several MSHRs copy from loaded entries and a write-back sends its two W
+beats, the grants alternate copy, beat, copy, beat, so neither side waits
+more than one cycle.
+
+Write-back buffer entries
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry is taken in S3 (``s3_wbb_idx``) by a dirty victim, a maintenance
+clean or a bypassed write, loaded by the data unit on ``wbb_wr_*`` and
+offered downstream oldest first, never while an older entry of its line
+waits for its B. After its B the entry stays in the CAM, so that a miss can
+still copy it, until nothing needs it:
+
+* no copy from it is waiting for the read port,
+* no copy is being allocated from it in S3,
+* no read or write in S2 that missed in the tags (``s2_tag_hit`` low) holds
+  its line, and no such request is in S3 unless S3 made it a hit.
+
+A lookup that hits in a way ignores the entry, so a cleaned line that is
+read every cycle does not keep its entry. The buffer registers the issue
+(``iss_valid``, ``iss_op``) to know what sits in S2. One entry leaves a
+cycle, the lowest first. An entry with nothing holding it leaves in the
+cycle of its B. ``wbb_valid`` falls and ``wbb_freed`` pulses in the first
+cycle the entry is out of the CAM. ``wbb_unacked`` marks the entries that
+still wait for their B, which is the set the maintenance done rule needs,
+since ``wbb_valid`` may now stay high after a B.
+
+Each entry is charged to maintenance when its S3 operation is ``OP_MAINT``
+and to ``s3_cls`` otherwise. The limits are checked against the counts of
+entries in the CAM:
+
+====================  =========================================================
+Answer                Condition
+====================  =========================================================
+``wbb_alloc_ok[c]``   a free entry, class ``c`` holds fewer than ``WB_CAP``,
+                      and all classes together hold fewer than
+                      ``16 - WB_MAINT``
+``wbb_maint_ok``      a free entry, and maintenance holds fewer than
+                      ``WB_MAINT``
+====================  =========================================================
+
+A lowered limit takes no entry away. The count stays above it until enough
+entries leave.
 
 Register file
 ~~~~~~~~~~~~~
@@ -273,11 +397,68 @@ register file returns every learned value to its reset state when the policy
 changes. A policy change also starts a sweep of ``OP_STATE`` rows, which
 rewrite each set's state row and keep its tags.
 
+PDP learning runs behind S3 and never holds it up. A completed lookup of a
+class in a sampled set under PDP is registered at the end of its S3 cycle
+into the sampler (``atc_learn_sampler``), then passes to the histograms
+(``atc_learn_hist``). The sampler keeps one row per sampled set and class in
+a 1R1W RAM of 512 rows, addressed by ``{set[SET_W-1:SET_W-5], class}``. A
+row is 344 bits: the access count ``n`` in bits [343:336] and 16 slots of 21
+bits, slot ``j`` in bits [21j+20:21j] as ``{valid, partial tag, count}``.
+
+=====  ==============================================================
+Cycle  Work
+=====  ==============================================================
+P1     Row read
+P2     Row registered, or replaced by the row that P3 writes in this
+       cycle or wrote in the previous one
+P3     16 partial tags compared, newest match taken and invalidated,
+       bin computed, new sample inserted, row written back
+H1     Histogram bin read in the class's recording buffer
+H2     Bin incremented and written back, epoch closed on its last
+       access
+=====  ==============================================================
+
+The read in P1 cannot see the writes of the two accesses ahead of it, since
+P3 writes in the same cycle as the read and in the cycle after. We compare
+addresses in P1 and register the two select bits, so P2 only has a three-way
+mux in front of its row register. The row forwarded from P3 is the longest
+path into P2, and it ends at that register. The compare, the pick,
+the bin subtract and the write-back all sit in P3, which starts from flops.
+The bin goes to the histograms through the H1 register.
+
+Slots are filled in index order at counts that are multiples of four, so
+slot ``n[5:2]`` (with the count before the increment) holds the newest
+sample and slot ``n[5:2] - a`` is ``a`` samples older. A match is taken
+unless a younger slot matches too, which needs no subtract on counts. In a
+history that started cleared, one partial tag is never valid in two slots,
+because every access invalidates its match before it may insert, and the
+checker asserts this. The bin is ``d - 1 = n - n_slot`` with ``d`` from 1 to
+64, so six bits of the subtract are enough. For example, with ``n = 69``
+before the access and a match in slot 15 written at count 60, the reuse
+distance is 10 and bin 9 is incremented. The count becomes 70, which is not
+a multiple of four, so nothing is inserted.
+
+The sampler clears its own RAM. After reset and on ``lrn_clear`` a row
+counter writes one empty row a cycle, 512 cycles in both builds, and
+``lrn_init_busy`` stays high until the last row is written. The register
+file keeps the port closed meanwhile. In the 128 KiB build the set sweep
+ends after 128 cycles, so this counter decides when the slice opens.
+Sampled accesses that still arrive during the clear are dropped and flagged
+by the checker. The histograms need no sweep, because a valid bit per bin
+(2,048 flops) is cleared in one cycle and an unwritten bin reads as zero.
+
+Each class has two histogram buffers. While a class records epoch k + 1 in
+one, the walker reads the frozen epoch k in the other, one bin a cycle from
+distance 1, until the running sum reaches ``COVER/16`` of the epoch's
+reuses, at distance 64 at the latest. The result waits in the class's pending
+register and becomes ``PD`` with the class's last sampled access of epoch
+k + 1. Walks of several classes queue in the order their epochs closed.
+
 Responses
 ~~~~~~~~~
 
-The front end reports every accepted request on ``rd_alloc_*``/
-``wr_alloc_*`` (``*_err`` non-zero for a burst or a slice mismatch, the
+The front end reports every request as it enters a tracker on
+``rd_alloc_*``/``wr_alloc_*`` (``*_err`` non-zero for a burst or a slice mismatch, the
 response to give) and keeps the per-ID order. ``rd_head``/``wr_head`` mark
 entries whose older same-ID entries have all been sent. The responses unit
 reports ``rd_sent``/``wr_sent`` when an entry's response (its last beat) has
@@ -328,3 +509,30 @@ Signal                     From, to         Meaning
 ``wbcp_mshr``,             MSHR file        under the MSHR's write bytes like
 ``wbcp_data``                               both fill beats with OKAY
 =========================  ===============  ===================================
+
+RAMs
+----
+
+Every RAM sits behind ``atc_ram_1r1w`` or ``atc_ram_1rw``. Both have
+registered read data. The 1R1W wrapper returns the old row when one address
+is read and written in the same cycle, so every owner forwards its own
+writes. For synthesis, arrays above 4,096 bits are tiled from the ASAP7 macros
+below and smaller ones stay flops.
+
+===================  =====================  ====  ==========  =========  ======================  ===========
+RAM                  Owner                  Type  SET_W 10    SET_W 7    Macro                   Tiles
+===================  =====================  ====  ==========  =========  ======================  ===========
+Tags                 ``atc_tagpipe``        1R1W  1024 x 496  128 x 544  ``fakeregfile_128x64``  8 x 8, 1 x 9
+Replacement state    ``atc_repl``           1R1W  1024 x 64   128 x 64   ``fakeregfile_128x64``  8 x 1, 1 x 1
+Data, four banks     ``atc_data``           1RW   4096 x 576  512 x 576  ``fakeram7_2048x39``,   2 x 15,
+                                                                         ``fakeram7_256x256``    2 x 3
+Read reorder buffer  ``atc_resp``           1R1W  64 x 512    64 x 512   ``fakeregfile_64x64``   1 x 8
+Write data buffer    ``atc_frontend``       1R1W  32 x 576    32 x 576   ``fakeregfile_32x46``   1 x 13
+Write-back buffer    ``atc_wbb``            1R1W  16 x 576    16 x 576   ``fakeregfile_32x46``   1 x 13
+Sampler history      ``atc_learn_sampler``  1R1W  512 x 344   512 x 344  ``fakeregfile_128x64``  4 x 6
+Histograms (32)      ``atc_learn_hist``     1R1W  64 x 16     64 x 16    none, flops
+===================  =====================  ====  ==========  =========  ======================  ===========
+
+Tiles are given as rows x columns, for SET_W 10 and then SET_W 7 where they
+differ. The sampler history has the same shape in both builds, so it also
+takes 24 macros in the 128 KiB layout build.

@@ -25,7 +25,10 @@ Requester              Drives AR, AW and W with random gaps, random IDs,
                        protection and QoS fields, which the slice must
                        ignore. RREADY and BREADY follow a programmable duty
                        cycle. W may be offered before its AW. Responses are
-                       matched to the oldest request of their ID.
+                       matched to the oldest request of their ID. By
+                       default it presents requests in the order they were
+                       sent and ignores the room outputs (see below for the
+                       interconnect mode).
 Memory controller      Answers fetches out of order after 20 to 200 cycles
                        (or a fixed latency), may interleave beats of
                        different IDs, and applies write-backs to the model's
@@ -39,6 +42,22 @@ Lookup trace monitor   Reads ``s3_*`` inside the DUT by hierarchical
 Watchdog               Fails the test when no R, B or APB transfer completes
                        for 20,000 cycles (``+WATCHDOG=N``).
 =====================  ======================================================
+
+In interconnect mode the requester behaves like an interconnect that
+honours ``s_axi_arroom`` and ``s_axi_awroom``. It keeps one queue per class
+and channel, and one time unit after each rising edge, once the room bits of
+the new cycle are out, it presents the next class in round-robin order whose
+room bit is high. A presented request is held until its handshake, as AXI
+requires, and W beats follow in AW order. The requester counts the trackers
+each class holds (from its accepted requests until their last R beat or
+their B) and, since no request then waits in the holding buffer, predicts
+every room bit of the next cycle from the quota rule of the specification.
+A bit that the rule clears must be low. A bit that it sets must be high
+unless READY is low, and while READY is low every bit must be low. The
+check pauses for three cycles after a quota write. Latency is measured
+from the first cycle a request's VALID is seen by the slice, so a stall at
+ARREADY counts and time spent in the class queue does not. The tests print
+the class-queue time separately.
 
 In exact mode one requester waits for each response before it sends the
 next request. Every completed lookup of a read or write (trace kind other
@@ -66,6 +85,9 @@ Checks made on every cycle, in every test:
 * A stalled R or B keeps its payload, and RLAST marks exactly the last beat.
 * No W beat is accepted before its AW, and no B comes before the last W beat.
 * PREADY is high in every access phase.
+* ARREADY, AWREADY and the room bits change only at a rising edge. In
+  interconnect mode the requests change one time unit after the edge, so a
+  path from a request to READY or room shows up as a change off the edge.
 * Downstream, every fetch and write-back has the form given in the Interface
   specification (length 1, size 5, INCR, cache 0b0011, a line of this slice),
   RREADY and BREADY are high whenever the memory offers data or a response,
@@ -158,6 +180,16 @@ Plusarg            Meaning
 ``+MASKS``         0 keeps every way mask at its reset value
 ``+BP``            RREADY and BREADY duty cycle in percent (default 60)
 ``+ERR_PCT``       Percentage of bursts and slice mismatches (default 2)
+``+ROOM``          1 selects the interconnect mode of the requester
+``+RDMAX``         RD_QUOTA MAX of the classes used (RESERVE 1)
+``+WRMAX``         WR_QUOTA MAX of the classes used (RESERVE 1)
+``+POLICY``        Replacement policy of the isolation and policy tests
+``+SMAX``          MSHR_QUOTA MAX of the isolation streamer (default 16)
+``+WRITES``        1 makes the isolation streamer send full-line writes
+``+PGAP_MIN``      Fewest cycles between protected reads (default 2)
+``+PGAP_MAX``      Most cycles between protected reads (default 4)
+``+PREADS``        Protected reads per phase (default 2000)
+``+ROUNDS``        Rounds of a directed test
 ``+SEED``          Random seed
 ``+WATCHDOG``      Watchdog limit in cycles
 ``+VERBOSE``       Log every request, response, lookup and memory transfer
@@ -178,8 +210,9 @@ A line in at most one way and one MSHR, no   lru_exact (exact victims),
 pending victim, no allocation outside the    random_multi (scoreboard)
 mask
 Zero way mask                                lru_exact, random_multi.bstall
-Read of a dirty line in the write-back       random_multi.bstall,
-buffer while memory stalls                   random_multi.single_id
+Read of a dirty line in the write-back       wbb_copy_poll, corner_wbb_read,
+buffer while memory stalls                   random_multi.bstall,
+                                             random_multi.single_id
 Reset with all MSHRs busy, reset in          reset_mid
 mid-traffic, access right after reset
 Errors and interrupts                        errors
@@ -188,8 +221,24 @@ Design review row 1 (single-ID stream,       random_multi.single_id,
 small quota, full write-back buffer)         random_multi.tight_quota
 Design review rows 2 and 3 (back-to-back     random_multi.hot_lines
 partial writes to one line and one bank)
-Design review row 8 (refused quota writes,   regs, random_multi.tight_quota
-a held class released)
+Design review row 8 (refused quota writes,   regs, regs_limits,
+a held class released)                       replay_class_held,
+                                             random_multi.tight_quota
+Design review rows 9, 12, 13 and 16          wbb_copy_poll, wbb_clean_cap1,
+                                             replay_release_park,
+                                             room_ready_registered
+Second review case 5 (hits beside a class    room_hits_beside_misses,
+that fills the trackers)                     room_tracker_quota
+Replacement targets, and PDP's loop figure   repl_loop, repl_loop.pdp,
+                                             repl_scan.*
+Design review row 4 (PDP ageing draws)       policy_exact.pdp, pdp_loop.*
+Design review row 5 (back-to-back sampled    pdp_b2b, tb_learn
+accesses)
+Design review row 14 (histories cleared      pdp_switch, policy_exact.pdp
+after reset and at a state reset)            (random initial state, 128 KiB),
+                                             tb_learn
+Design review row 15 (maintenance            maint_partition
+partition of the write-back buffer)
 ===========================================  =================================
 
 Further tests
@@ -211,15 +260,38 @@ policy_exact.*                    Exact prediction of every lookup, victim,
 repl_loop                         DRRIP, a loop over 1.5 times a class's
                                   capacity; hits from the fourth pass on must
                                   reach 40 %
+repl_loop.pdp                     The same loop under PDP with EPOCH 1024
+                                  and ten passes. The hit rate is printed
+                                  beside the DRRIP figure and has no target.
+                                  The scoreboard checks every hit and bypass,
+                                  the learned PD must be the loop's 12 lines
+                                  per set, and PDP_PD must read it
+pdp_switch                        Design review row 14, exact mode: LRU to
+                                  PDP, then PDP to LRU to PDP, with the
+                                  histories of the old mode filled first
+pdp_loop.*                        Exact mode: a class loops over 12, 24 or 40
+                                  lines of every set until it has learned PD
+                                  equal to the loop length, then two more
+                                  passes of steady state
+pdp_b2b                           Design review row 5: reads of one sampled
+                                  set in consecutive cycles by one class and
+                                  by two, PD checked against the scoreboard
 repl_scan.*                       SRRIP and DRRIP, a working set of half the
                                   capacity interleaved with a scan of four
                                   times it; working-set hits must reach 85 %
-isolation.*                       A streaming class at its MSHR share (or a
-                                  full-line write streamer) against another
-                                  class's hits: p99 latency at most 16 cycles
-                                  and equal hit counts. The ``_light``
-                                  variants offer one protected read every
-                                  three cycles, the others one every 1.5
+isolation.*                       A streaming class at its MSHR maximum (16,
+                                  or 30 in ``_max30``) or a full-line write
+                                  streamer (``_writes``), unthrottled in
+                                  interconnect mode, against another class's
+                                  read hits, which that class presents
+                                  through its room bit with a read tracker
+                                  reserve of 8. The p99 latency from ARVALID
+                                  to R must be at most 16 cycles and the hit
+                                  count must equal the one measured alone,
+                                  and the streamer must reach its MSHR
+                                  maximum. The ``_light`` variants offer the
+                                  load of the Performance section (gaps of 2
+                                  to 4 cycles), the others gaps of 0 to 3
 rv1_single_id_quota               Design review row 1, exactly
 rv2_partial_burst                 Design review row 2: partial writes one to
                                   three cycles apart, and an eviction right
@@ -244,7 +316,200 @@ counters_random                   The counter registers against the
 reset_mid_maint                   Reset during a range command and during a
                                   state reset, then an access in the first
                                   cycle the ports accept
+maint_partition                   Design review row 15: class 0 and another
+                                  class keep their dirty evictions moving
+                                  beside a range clean, and the clean
+                                  completes
 ================================  ============================================
+
+The tests of class room, the replay queue and the write-back buffer copy
+extend the maintenance tests in the same way. The bounds they use come from
+the specification: a request presented with its room bit high is accepted
+in that cycle, the interconnect model can cost one more cycle of
+round-robin, and hit latency is held to the 16 cycles of the isolation
+target.
+
+================================  =====================================
+Test                              What it checks
+================================  ============================================
+regs_limits                       Reset values of WB_CAP, WB_MAINT, RD_QUOTA,
+                                  WR_QUOTA and PDP_PD, PDP_PD read-only, and
+                                  the refused writes of the buffer split and
+                                  of both tracker quotas (MAX zero or above
+                                  the tracker count, RESERVE above MAX,
+                                  reserve sums one above 63 or 31), each
+                                  leaving the register unchanged
+room_tracker_quota                Interconnect mode. A read quota of MAX 5
+                                  and a write quota of MAX 3 are reached
+                                  exactly and never passed, a lowered MAX
+                                  takes nothing away, a filler class holds
+                                  exactly the 58 trackers that a reserve of 6
+                                  leaves, and the reserved class is then
+                                  accepted one read a cycle
+room_hits_beside_misses           Second review case 5: a class at MSHR
+                                  maximum 8 keeps at least 40 reads in
+                                  flight, and another class's 300 hits are
+                                  accepted within one cycle of round-robin,
+                                  all hit, with p99 latency at most 16 cycles
+room_ignored                      The example of the specification with a
+                                  requester that ignores the room bits: a
+                                  ninth read of a class at RD_QUOTA MAX 8, a
+                                  hit of another class that completes first,
+                                  a third request taken into the buffer and a
+                                  fourth held at ARREADY until a read of the
+                                  full class completes (at most 4 cycles
+                                  later)
+room_ready_registered             Design review row 16: with one class at its
+                                  tracker MAX, AR and AW requests of every
+                                  class appear and change between edges
+                                  (never at an edge), and READY and room must
+                                  hold their values through the cycle. Then
+                                  two more requests of that class fill each
+                                  holding buffer, READY must be low, and the
+                                  same changes must leave it low
+replay_hits_pass                  Hits of a class that waits for an MSHR (MAX
+                                  2, memory latency 600) complete before the
+                                  waiting miss, which completes exactly one
+                                  lookup
+replay_line_order                 Five requests of five classes wait for one
+                                  line behind an MSHR wait and complete their
+                                  lookups in acceptance order
+replay_class_held                 Design review row 8: a class at MSHR MAX 1
+                                  with four parked misses and two more held
+                                  back, while another class's hits and misses
+                                  complete in time; the held misses then
+                                  complete one by one in order
+replay_release_park               Design review row 13: buffer cap 1 and MSHR
+                                  MAX 1 with single-way masks and short
+                                  memory latencies, so parks and releases
+                                  meet; a watchdog of 3000 cycles catches a
+                                  lost wake-up
+wbb_copy_poll                     Design review row 9, exact mode: polls of an
+                                  evicted dirty line while memory holds its B
+                                  are predicted by the model and answered
+                                  without a fetch of the line
+wbb_clean_cap1                    Design review row 12: with WB_CAP and
+                                  WB_MAINT at 1, a cleaned line read back to
+                                  back, a second clean completes and a dirty
+                                  eviction of the reading class proceeds
+random_multi.room*                Random traffic on few sets and lines with
+                                  small tracker, MSHR and buffer quotas and
+                                  memory holding B, in interconnect mode and
+                                  with the room bits ignored
+================================  ============================================
+=======
+PDP learning
+~~~~~~~~~~~~
+
+The model keeps the sampler as the Interface specification describes it
+(section PDP): per sampled set and class a count and 16 slots of a valid
+bit, a 12-bit partial tag and a count, one access in four written into slot
+``n'[5:2]``, and the matching slot written last taken as the reuse. Its own
+self-test (``dv/model/test_ref_model.sv``) drives the sampler directly with
+cases whose results follow from the rules by hand: counts that are not
+multiples of 4 are not written, a reuse invalidates its slot, distance 64 is
+seen and 65 is not, tags equal in their low 12 bits alias, and a loop over
+L lines gives (N - L) / 4 reuses in bin L - 1 after N accesses for L of 1, 5,
+12, 40, 64 and 65.
+
+At the top level a test reads ``PDP_PD[c]`` of all 16 classes and compares
+each with the model (exact runs) or with the scoreboard, which keeps its own
+sampler in trace order. The learned values follow from the stimulus, and
+the tests also check that the model reached them, so a test whose stimulus
+stops teaching what it should fails as well:
+
+* ``pdp_switch``: class c reads 24 lines of a sampled set in the old mode.
+  After the switch it reads those 24 lines once and then new lines up to the
+  end of epoch 0. The model sees no reuse there and keeps PD 16 at the end of
+  epoch 1, while a history kept across the switch would add reuses and
+  change it. Epoch 1 loops over 12 lines, so the PD is 12 after epoch 2.
+  The second round fills the PDP histories before leaving PDP for LRU.
+* ``pdp_loop``: the loop reads the L lines tag by tag over all sets, so each
+  set sees every reuse at distance L and the PD must become L. The PD of
+  epoch 0 applies after 2 * EPOCH sampled accesses, which takes
+  2048 / (32 L) passes rounded up at EPOCH 1024. Every lookup of the two
+  steady-state passes after that is checked against the model, and their
+  hit rate is printed.
+* ``pdp_b2b``: 1024 reads per class and chunk, in bursts of one to four per
+  class, up to 32 in flight and every cycle offered. The loop length of each
+  class changes from chunk to chunk (8, 2, 5, 8, 3 and 6 lines). At least
+  500 pairs of lookups of the sampled set in consecutive cycles must occur
+  for one class and for two classes, and the learned PD must take at least
+  three values.
+
+The loop figures below come from the list's seeds at SET_W 7. They were
+measured on an RTL that still had the four-entry sampler. In the
+``repl_loop`` runs every lookup matched the scoreboard, and the ``pdp_loop``
+figures are the model's, which the RTL must match lookup by lookup.
+
+==================  ========================================  ===============
+Test                Loop                                      Hits
+==================  ========================================  ===============
+repl_loop           DRRIP, 1.5 times 8 ways, from pass 4      43.8 %
+repl_loop.pdp       PDP, 1.5 times 8 ways, from pass 4        66.7 %
+pdp_loop.lines12    PDP, 12 lines per set, 16 ways            100 %
+pdp_loop.lines24    PDP, 24 lines per set, 16 ways            23.1 %
+pdp_loop.lines40    PDP, 40 lines per set, 16 ways            7.9 %
+==================  ========================================  ===============
+
+The ``pdp_loop`` figures cover the two passes after the PD was learned. At
+24 and 40 lines a protected line loses a step with probability
+floor(4096 / PD) / 256 per access, so it stays protected for about 22.6 and
+37.6 of its class's accesses on average, fewer than the PD of 24 and 40.
+Most lines are then unprotected, and replaced, just before their reuse.
+
+The learning unit has its own testbench (``dv/unit/learn/tb_learn.sv``, run
+by the command in its first line), which keeps a reference of PSEL, the
+draws, the sampler and the PD, and compares every output every cycle. Each
+clear and reset is followed by 600 quiet cycles, because the 512 histories
+are cleared one a cycle and no lookup arrives meanwhile. PD and the ageing
+output are compared in PDP mode only, since learning in other modes is not
+specified. Besides random traffic with aliased partial tags it runs two
+fixed cases:
+
+* A walk over every bin: one epoch of a loop over d lines for d from 1 to
+  64, so that each PD from 1 to 64 is applied in turn.
+* Exact coverage: a period of eight accesses whose two sampled lines are
+  reused at distances 1 and 3, so from epoch 1 on half the reuses are at 1
+  and COVER 8 is met exactly there, giving PD 1.
+
+Maintenance partition
+~~~~~~~~~~~~~~~~~~~~~
+
+In ``maint_partition`` a third class fills eight ways of every set with
+dirty lines of consecutive addresses. Class 0 and one other class each own
+four ways and stream full-line write misses to new lines, so once their ways
+are full every lookup evicts a dirty line and takes a write-back buffer
+entry under ``WB_CAP``. Memory answers write-backs after a fixed 100 cycles.
+The dirty evictions of each streamer are counted over 6,000 cycles without
+maintenance and over 6,000 cycles while a range clean of the third class's
+lines runs. A clean takes only the ``WB_MAINT`` entries, so the streamers
+keep their own, and maintenance takes at most one lookup slot in eight.
+Each streamer must therefore reach at least 7/8 of its count without the
+clean. The clean must also write back at least 20 lines in the window, still
+be busy at its end, and complete, with the streamers still running, within
+four times the ``lines * 100 / WB_MAINT`` cycles that its entries alone
+need. Memory must hold every cleaned line when done is reported, and the
+test checks the reset values of ``WB_CAP`` (7) and ``WB_MAINT`` (2).
+
+The further tests add these plusargs:
+
+=================  =========================================================
+Plusarg            Meaning
+=================  =========================================================
+``+POLICY``        CTRL.POLICY of the test
+``+EPSILON``       EPSILON register (random when absent)
+``+COVER``         PDP_CFG.COVER
+``+EPOCH``         PDP_CFG.EPOCH
+``+LINES``         Lines per set of ``pdp_loop``
+``+MASK``          Way mask of the looping class
+``+STEADY``        Passes of ``pdp_loop`` after the PD has been learned
+``+PASSES``        Passes of ``repl_loop``
+``+CHUNKS``        Chunks of 1024 reads per class in ``pdp_b2b``
+``+WINDOW``        Measuring window of ``maint_partition`` in cycles
+``+WB_LATENCY``    Write-back latency of memory in ``maint_partition``
+``+MAX_ERRORS``    Errors after which the test stops (default 30)
+=================  =========================================================
 
 Not covered here
 ----------------
@@ -253,3 +518,11 @@ No top-level test writes back a dirty line with an uncorrectable word or
 gets an error B on a write-back, so the poison table is checked only by the
 MSHR file's own testbench. Layout, gate-level simulation and equivalence
 checks are not run.
+
+PDP can only be entered through a policy change, whose state reset clears
+the sampler histories too, so at the top level the clearing after reset is
+never seen alone. The learning unit testbench checks it with a reset in the
+middle of PDP traffic. The rule that takes the matching slot written last
+cannot be told apart at the ports either: a reuse invalidates its slot
+before the access writes a new one, so no two valid slots of one history
+ever hold the same partial tag.

@@ -21,7 +21,7 @@ module atc_maint_chk (
     input logic        s3_valid,
     input logic [ 2:0] s3_op,
     input logic [ 2:0] s3_kind,
-    input logic [15:0] wbb_valid,
+    input logic [15:0] wbb_unacked,
     input logic        wb_done_valid,
     input logic [ 3:0] wb_done_idx,
     // Internal
@@ -73,7 +73,7 @@ module atc_maint_chk (
         if (s3_complete) completed <= completed + 1'b1;
         if (maint_busy && !snapped && completed == expected) begin
           snapped <= 1'b1;
-          owed <= wbb_valid & ~done_mask;
+          owed <= wbb_unacked & ~done_mask;
         end else begin
           owed <= owed & ~done_mask;
         end
