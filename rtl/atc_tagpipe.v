@@ -3,10 +3,13 @@
 // write-back buffer CAMs, and S3 decides the operation, writes both rows and
 // drives the S3 bus. Every S2 result is corrected in S3 for the operation one
 // ahead, and the row written in the previous cycle is forwarded into S2, so
-// back-to-back operations on one set see each other.
+// back-to-back operations on one set see each other. The replay queue is
+// searched by line in S2 like the CAMs.
 
 module atc_tagpipe #(
-    parameter SET_W = 10
+    parameter SET_W = 10,
+    // Zero parks every lookup that finds its line in the write-back buffer
+    parameter WBB_COPY = 1
 ) (
     input wire         clk,
     input wire         rst_n,
@@ -20,6 +23,8 @@ module atc_tagpipe #(
     input wire [38:0] iss_laddr,
     input wire [ 5:0] iss_idx,
     input wire        iss_full,
+    input wire        iss_replay,
+    input wire [ 2:0] iss_rpq_idx,
 
     // Write data buffer read in S2
     output wire       wdb_rd_en,
@@ -46,8 +51,20 @@ module atc_tagpipe #(
     input  wire        wbb_free_valid,
     input  wire [ 3:0] wbb_free_idx,
     input  wire [15:0] wbb_alloc_ok,
+    input  wire        wbb_maint_ok,
+    output wire        s2_tag_hit,
     input  wire [ 1:0] s3_inst_resp,
     input  wire        s3_inst_dirty,
+
+    // Replay queue search in S2, room and miss order in S3
+    output wire       s2_lk_replay,
+    output wire [2:0] s2_lk_rpq_idx,
+    input  wire [7:0] rpq_lk_match,
+    input  wire       rpq_free_valid,
+    input  wire [2:0] rpq_free_idx,
+    input  wire       rpq_limit_room,
+    input  wire       rpq_mshr_block,
+    input  wire       rpq_wbb_block,
 
     // Learned values of every class, for the draw made in S3
     input wire [    15:0] lrn_psel_msb,
@@ -70,6 +87,14 @@ module atc_tagpipe #(
     output reg  [38:0] s3_evict_laddr,
     output reg  [ 3:0] s3_wbb_idx,
     output wire        s3_draw,
+    output wire        s3_park,
+    output wire [ 2:0] s3_park_reason,
+    output reg  [ 4:0] s3_park_arg,
+    output wire [ 7:0] s3_park_line,
+    output wire        s3_replay,
+    output wire [ 2:0] s3_rpq_idx,
+    output wire        s3_copy,
+    output wire [ 3:0] s3_copy_idx,
 
     output wire pipe_idle
 );
@@ -96,14 +121,6 @@ module atc_tagpipe #(
   localparam MAINT_CLEAN_BIT = 0;
   localparam MAINT_INVAL_BIT = 1;
 
-  /* verilator lint_off UNUSED */
-  // The newest matching entry and its fill state matter only once lookups
-  // that find their line in the write-back buffer are filled from it. For
-  // now every such lookup returns.
-  wire [WBB_W-1:0] unused_wbb_idx = wbb_lk_idx;
-  wire unused_wbb_full = wbb_lk_full;
-  /* verilator lint_on UNUSED */
-
   // S2 registers
   reg s2_valid_reg;
   reg s2_valid_next;
@@ -121,6 +138,10 @@ module atc_tagpipe #(
   reg [WAY_W-1:0] s2_inst_way_next;
   reg s2_inst_bypass_reg;
   reg s2_inst_bypass_next;
+  reg s2_replay_reg;
+  reg s2_replay_next;
+  reg [RPQ_W-1:0] s2_rpq_idx_reg;
+  reg [RPQ_W-1:0] s2_rpq_idx_next;
 
   // S3 registers
   reg s3_valid_reg;
@@ -155,6 +176,16 @@ module atc_tagpipe #(
   reg [WAYS-1:0] s3_pend_next;
   reg s3_wbb_hit_reg;
   reg s3_wbb_hit_next;
+  reg [WBB_W-1:0] s3_wbb_idx_reg;
+  reg [WBB_W-1:0] s3_wbb_idx_next;
+  reg s3_wbb_full_reg;
+  reg s3_wbb_full_next;
+  reg s3_replay_reg;
+  reg s3_replay_next;
+  reg [RPQ_W-1:0] s3_rpq_idx_reg;
+  reg [RPQ_W-1:0] s3_rpq_idx_next;
+  reg [REPLAY_ENTRIES-1:0] s3_rpq_match_reg;
+  reg [REPLAY_ENTRIES-1:0] s3_rpq_match_next;
   reg [WAYS-1:0] s3_mask_reg;
   reg [WAYS-1:0] s3_mask_next;
   reg s3_ahead_set_reg;
@@ -197,6 +228,14 @@ module atc_tagpipe #(
   reg [WAYS-1:0] prev_wbb_victim_next;
   reg prev_wbb_line_reg;
   reg prev_wbb_line_next;
+  reg [WBB_W-1:0] prev_wbb_idx_reg;
+  reg [WBB_W-1:0] prev_wbb_idx_next;
+  reg prev_rpq_new_reg;
+  reg prev_rpq_new_next;
+  reg prev_rpq_leave_reg;
+  reg prev_rpq_leave_next;
+  reg [RPQ_W-1:0] prev_rpq_slot_reg;
+  reg [RPQ_W-1:0] prev_rpq_slot_next;
 
   // Reserved way of every MSHR, for merges that promote it
   reg [MSHRS*WAY_W-1:0] mshr_way_reg;
@@ -225,6 +264,10 @@ module atc_tagpipe #(
   reg [WAY_W-1:0] mshr_way_c;
   reg [WAYS-1:0] pend_c;
   reg wbb_hit_c;
+  reg [WBB_W-1:0] wbb_idx_c;
+  reg wbb_full_c;
+  reg [REPLAY_ENTRIES-1:0] rpq_match_c;
+  reg [REPLAY_ENTRIES-1:0] prev_rpq_onehot;
   reg [WAYS-1:0] elig_ways;
   wire [WAYS-1:0] victim;
   wire victim_found;
@@ -237,8 +280,10 @@ module atc_tagpipe #(
   reg [WAYS-1:0] merge_onehot;
   reg mshr_ok;
   reg wbb_ok;
-  reg evict_ok;
-  reg [KIND_W-1:0] kind;
+  wire [KIND_W-1:0] kind;
+  wire copy;
+  wire park;
+  wire [PARK_W-1:0] park_reason;
   reg do_hit;
   reg do_alloc;
   reg do_full;
@@ -297,7 +342,11 @@ module atc_tagpipe #(
     s2_full_next = 1'b0;
     s2_inst_way_next = {WAY_W{1'b0}};
     s2_inst_bypass_next = 1'b0;
+    s2_replay_next = 1'b0;
+    s2_rpq_idx_next = {RPQ_W{1'b0}};
     if (iss_valid) begin
+      s2_replay_next = iss_replay;
+      s2_rpq_idx_next = iss_rpq_idx;
       s2_op_next = iss_op;
       s2_cls_next = iss_cls;
       s2_laddr_next = s1_laddr;
@@ -316,6 +365,8 @@ module atc_tagpipe #(
   assign s2_lk_laddr = s2_laddr_reg;
   assign wdb_rd_en = s2_valid_reg & (s2_op_reg == OP_WRITE);
   assign wdb_rd_idx = s2_idx_reg[WR_TRK_W-1:0];
+  assign s2_lk_replay = s2_replay_reg;
+  assign s2_lk_rpq_idx = s2_rpq_idx_reg;
 
   always @* begin
     if (fwd_valid_reg && fwd_set_reg == s2_set) begin
@@ -327,6 +378,8 @@ module atc_tagpipe #(
       s2_hit[w] = s2_row[w*ENTRY_W+VALID_BIT] && (s2_row[w*ENTRY_W+:TAG_W] == s2_tag);
     end
   end
+
+  assign s2_tag_hit = s2_valid_reg & (|s2_hit);
 
   always @* begin
     s3_valid_next = s2_valid_reg;
@@ -345,6 +398,11 @@ module atc_tagpipe #(
     s3_mshr_way_next = mshr_way_reg[mshr_lk_idx*WAY_W+:WAY_W];
     s3_pend_next = s2_valid_reg ? mshr_lk_pend : {WAYS{1'b0}};
     s3_wbb_hit_next = s2_valid_reg & wbb_lk_hit;
+    s3_wbb_idx_next = wbb_lk_idx;
+    s3_wbb_full_next = wbb_lk_full;
+    s3_replay_next = s2_replay_reg;
+    s3_rpq_idx_next = s2_rpq_idx_reg;
+    s3_rpq_match_next = s2_valid_reg ? rpq_lk_match : {REPLAY_ENTRIES{1'b0}};
     s3_mask_next = cfg_way_mask[s2_cls_reg*WAYS+:WAYS];
     s3_ahead_set_next = s2_valid_reg & s3_valid_reg & (s3_set == s2_set);
     s3_ahead_line_next = s2_valid_reg & s3_valid_reg & (s3_laddr_reg == s2_laddr_reg);
@@ -369,6 +427,8 @@ module atc_tagpipe #(
     hit_ways = s3_hit_reg;
     pend_c = s3_pend_reg;
     wbb_hit_c = s3_wbb_hit_reg;
+    wbb_idx_c = s3_wbb_idx_reg;
+    wbb_full_c = s3_wbb_full_reg;
     if (s3_ahead_set_reg) begin
       if (prev_init_reg) begin
         hit_ways = {WAYS{1'b0}};
@@ -377,8 +437,32 @@ module atc_tagpipe #(
             (prev_tag_set_reg & {WAYS{s3_ahead_line_reg}});
       end
       pend_c = (s3_pend_reg | prev_pend_set_reg) & ~prev_pend_clr_reg;
-      wbb_hit_c = s3_wbb_hit_reg | (|(s3_hit_reg & prev_wbb_victim_reg)) |
-          (s3_ahead_line_reg & prev_wbb_line_reg);
+
+      // An entry that the operation one ahead created for our line is its
+      // newest: a victim or a cleaned line is whole, a bypassed write is not.
+      if (|(s3_hit_reg & prev_wbb_victim_reg)) begin
+        wbb_hit_c  = 1'b1;
+        wbb_idx_c  = prev_wbb_idx_reg;
+        wbb_full_c = 1'b1;
+      end else if (s3_ahead_line_reg && prev_wbb_line_reg) begin
+        wbb_hit_c  = 1'b1;
+        wbb_idx_c  = prev_wbb_idx_reg;
+        wbb_full_c = 1'b0;
+      end
+    end
+
+    // Replay entries on our line. One that the operation ahead parked anew
+    // is older than a new request and younger than a replay, and one that
+    // it let go has left.
+    for (w = 0; w < REPLAY_ENTRIES; w = w + 1) begin
+      prev_rpq_onehot[w] = prev_rpq_slot_reg == w[RPQ_W-1:0];
+    end
+    rpq_match_c = s3_rpq_match_reg;
+    if (prev_rpq_leave_reg) begin
+      rpq_match_c = rpq_match_c & ~prev_rpq_onehot;
+    end
+    if (prev_rpq_new_reg && s3_ahead_line_reg && !s3_replay_reg) begin
+      rpq_match_c = rpq_match_c | prev_rpq_onehot;
     end
 
     mshr_hit_c = s3_mshr_hit_reg;
@@ -468,58 +552,39 @@ module atc_tagpipe #(
   // Decision
   always @* begin
     mshr_ok = mshr_free_valid & mshr_alloc_ok[s3_cls_reg];
-    wbb_ok = wbb_free_valid & wbb_alloc_ok[s3_cls_reg];
-    evict_ok = ~victim_dirty | wbb_ok;
+    wbb_ok  = wbb_free_valid & wbb_alloc_ok[s3_cls_reg];
+  end
 
-    kind = KIND_OTHER;
-    case (s3_op_reg)
-      OP_READ: begin
-        if (|hit_ways) begin
-          kind = KIND_HIT;
-        end else if (mshr_hit_c) begin
-          kind = KIND_MERGE;
-        end else if (wbb_hit_c) begin
-          kind = KIND_RETURN;
-        end else if (!victim_found) begin
-          kind = mshr_ok ? KIND_BYPASS : KIND_RETURN;
-        end else if (mshr_ok && evict_ok) begin
-          kind = KIND_ALLOC;
-        end else begin
-          kind = KIND_RETURN;
-        end
-      end
-      OP_WRITE: begin
-        if (|hit_ways) begin
-          kind = KIND_HIT;
-        end else if (mshr_hit_c) begin
-          kind = mshr_bypass_c ? KIND_RETURN : KIND_MERGE;
-        end else if (wbb_hit_c) begin
-          kind = KIND_RETURN;
-        end else if (!victim_found) begin
-          kind = wbb_ok ? KIND_BYPASS : KIND_RETURN;
-        end else if (s3_full_reg) begin
-          kind = evict_ok ? KIND_FULL_WRITE : KIND_RETURN;
-        end else if (mshr_ok && evict_ok) begin
-          kind = KIND_ALLOC;
-        end else begin
-          kind = KIND_RETURN;
-        end
-      end
-      OP_INSTALL: begin
-        kind = KIND_INSTALL;
-      end
-      OP_MAINT: begin
-        if (maint_pending || (maint_write_back && !wbb_ok)) begin
-          kind = KIND_RETURN;
-        end else begin
-          kind = KIND_OTHER;
-        end
-      end
-      default: begin
-        kind = KIND_OTHER;
-      end
-    endcase
+  atc_tag_decide #(
+      .WBB_COPY(WBB_COPY)
+  ) u_decide (
+      .op              (s3_op_reg),
+      .full            (s3_full_reg),
+      .replay          (s3_replay_reg),
+      .line_wait       (|rpq_match_c),
+      .hit             (|hit_ways),
+      .mshr_hit        (mshr_hit_c),
+      .mshr_bypass     (mshr_bypass_c),
+      .wbb_hit         (wbb_hit_c),
+      .wbb_full        (wbb_full_c),
+      .victim_found    (victim_found),
+      .victim_dirty    (victim_dirty),
+      .mshr_ok         (mshr_ok),
+      .mshr_block      (rpq_mshr_block),
+      .wbb_ok          (wbb_ok),
+      .wbb_block       (rpq_wbb_block),
+      .maint_pending   (maint_pending),
+      .maint_write_back(maint_write_back),
+      .maint_wbb_ok    (wbb_free_valid & wbb_maint_ok),
+      .rpq_free_valid  (rpq_free_valid),
+      .rpq_limit_room  (rpq_limit_room),
+      .kind            (kind),
+      .copy            (copy),
+      .park            (park),
+      .park_reason     (park_reason)
+  );
 
+  always @* begin
     do_hit = s3_valid_reg & (kind == KIND_HIT);
     do_alloc = s3_valid_reg & (kind == KIND_ALLOC);
     do_full = s3_valid_reg & (kind == KIND_FULL_WRITE);
@@ -551,6 +616,15 @@ module atc_tagpipe #(
   assign s3_idx = s3_idx_reg;
   assign s3_full = s3_full_reg;
   assign s3_draw = draw;
+  assign s3_park = s3_valid_reg & park;
+  // The reason is given for a request that goes back to its class queue too
+  assign s3_park_reason = (s3_valid_reg && (kind == KIND_RETURN) && (s3_op_reg != OP_MAINT)) ?
+      park_reason : {PARK_W{1'b0}};
+  assign s3_park_line = s3_park ? rpq_match_c : {REPLAY_ENTRIES{1'b0}};
+  assign s3_replay = s3_valid_reg & s3_replay_reg;
+  assign s3_rpq_idx = s3_replay ? s3_rpq_idx_reg : {RPQ_W{1'b0}};
+  assign s3_copy = copy & (do_alloc | (do_bypass & (s3_op_reg == OP_READ)));
+  assign s3_copy_idx = s3_copy ? wbb_idx_c : {WBB_W{1'b0}};
 
   always @* begin
     s3_kind = s3_valid_reg ? kind : {KIND_W{1'b0}};
@@ -587,6 +661,13 @@ module atc_tagpipe #(
     end
     s3_wbb_idx = (s3_evict_dirty || (do_bypass && s3_op_reg == OP_WRITE)) ?
         wbb_free_idx : {WBB_W{1'b0}};
+
+    s3_park_arg = {MSHR_W{1'b0}};
+    if (s3_park && (park_reason == PARK_WBB_PARTIAL)) begin
+      s3_park_arg = {1'b0, wbb_idx_c};
+    end else if (s3_park && (park_reason == PARK_BYPASS_WRITE)) begin
+      s3_park_arg = mshr_idx_c;
+    end
   end
 
   // New tag row
@@ -664,6 +745,10 @@ module atc_tagpipe #(
     prev_way_next = victim_way;
     prev_inst_next = do_install;
     prev_wbb_line_next = do_bypass & (s3_op_reg == OP_WRITE);
+    prev_wbb_idx_next = wbb_free_idx;
+    prev_rpq_new_next = s3_park & ~s3_replay_reg;
+    prev_rpq_leave_next = s3_replay & ~s3_park;
+    prev_rpq_slot_next = s3_replay_reg ? s3_rpq_idx_reg : rpq_free_idx;
 
     mshr_way_next = mshr_way_reg;
     if (do_alloc) begin
@@ -684,6 +769,8 @@ module atc_tagpipe #(
       s2_full_reg <= 1'b0;
       s2_inst_way_reg <= {WAY_W{1'b0}};
       s2_inst_bypass_reg <= 1'b0;
+      s2_replay_reg <= 1'b0;
+      s2_rpq_idx_reg <= {RPQ_W{1'b0}};
       s3_valid_reg <= 1'b0;
       s3_op_reg <= {OP_W{1'b0}};
       s3_cls_reg <= {CLS_W{1'b0}};
@@ -699,6 +786,11 @@ module atc_tagpipe #(
       s3_mshr_way_reg <= {WAY_W{1'b0}};
       s3_pend_reg <= {WAYS{1'b0}};
       s3_wbb_hit_reg <= 1'b0;
+      s3_wbb_idx_reg <= {WBB_W{1'b0}};
+      s3_wbb_full_reg <= 1'b0;
+      s3_replay_reg <= 1'b0;
+      s3_rpq_idx_reg <= {RPQ_W{1'b0}};
+      s3_rpq_match_reg <= {REPLAY_ENTRIES{1'b0}};
       s3_mask_reg <= {WAYS{1'b0}};
       s3_ahead_set_reg <= 1'b0;
       s3_ahead_line_reg <= 1'b0;
@@ -718,6 +810,10 @@ module atc_tagpipe #(
       prev_inst_reg <= 1'b0;
       prev_wbb_victim_reg <= {WAYS{1'b0}};
       prev_wbb_line_reg <= 1'b0;
+      prev_wbb_idx_reg <= {WBB_W{1'b0}};
+      prev_rpq_new_reg <= 1'b0;
+      prev_rpq_leave_reg <= 1'b0;
+      prev_rpq_slot_reg <= {RPQ_W{1'b0}};
       mshr_way_reg <= {MSHRS * WAY_W{1'b0}};
     end else begin
       s2_valid_reg <= s2_valid_next;
@@ -728,6 +824,8 @@ module atc_tagpipe #(
       s2_full_reg <= s2_full_next;
       s2_inst_way_reg <= s2_inst_way_next;
       s2_inst_bypass_reg <= s2_inst_bypass_next;
+      s2_replay_reg <= s2_replay_next;
+      s2_rpq_idx_reg <= s2_rpq_idx_next;
       s3_valid_reg <= s3_valid_next;
       s3_op_reg <= s3_op_next;
       s3_cls_reg <= s3_cls_next;
@@ -743,6 +841,11 @@ module atc_tagpipe #(
       s3_mshr_way_reg <= s3_mshr_way_next;
       s3_pend_reg <= s3_pend_next;
       s3_wbb_hit_reg <= s3_wbb_hit_next;
+      s3_wbb_idx_reg <= s3_wbb_idx_next;
+      s3_wbb_full_reg <= s3_wbb_full_next;
+      s3_replay_reg <= s3_replay_next;
+      s3_rpq_idx_reg <= s3_rpq_idx_next;
+      s3_rpq_match_reg <= s3_rpq_match_next;
       s3_mask_reg <= s3_mask_next;
       s3_ahead_set_reg <= s3_ahead_set_next;
       s3_ahead_line_reg <= s3_ahead_line_next;
@@ -762,6 +865,10 @@ module atc_tagpipe #(
       prev_inst_reg <= prev_inst_next;
       prev_wbb_victim_reg <= prev_wbb_victim_next;
       prev_wbb_line_reg <= prev_wbb_line_next;
+      prev_wbb_idx_reg <= prev_wbb_idx_next;
+      prev_rpq_new_reg <= prev_rpq_new_next;
+      prev_rpq_leave_reg <= prev_rpq_leave_next;
+      prev_rpq_slot_reg <= prev_rpq_slot_next;
       mshr_way_reg <= mshr_way_next;
     end
   end
