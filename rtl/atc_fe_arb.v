@@ -1,8 +1,9 @@
 // Issue arbiter of the front end. Classes take turns round-robin, and in its
-// turn a class offers its install, else its oldest returned request, else
-// its next new read or write (alternating when it has both). Maintenance
-// gets one slot in eight against traffic and every slot traffic leaves. Write
-// and install slots are paid for with data write queue credits.
+// turn a class offers its install, else its woken replay, else its oldest
+// returned request once the replay queue releases the class, else its next
+// new read or write (alternating when it has both). Maintenance gets one
+// slot in eight against traffic and every slot traffic leaves. Write and
+// install slots are paid for with data write queue credits.
 
 module atc_fe_arb (
     input wire clk,
@@ -36,19 +37,30 @@ module atc_fe_arb (
     input wire [1:0] dwq_credit_ret,
     input wire       dwq_drain_req,
 
-    // Returns from S3 and their release
-    input wire       hold_release,
+    // Replays offered by the replay queue, one a class
+    input  wire [15:0] rpq_offer,
+    input  wire [47:0] rpq_offer_slot,
+    input  wire [15:0] rpq_offer_write,
+    input  wire [47:0] rpq_entry_idx,
+    input  wire [15:0] rpq_release,
+    output reg         rpq_grant_valid,
+    output reg  [ 2:0] rpq_grant_slot,
+
+    // Returns from S3
     input wire       s3_valid,
     input wire [2:0] s3_op,
     input wire [3:0] s3_cls,
     input wire [5:0] s3_idx,
     input wire [2:0] s3_kind,
+    input wire       s3_park,
 
     // Winner of this cycle
     output reg       grant_valid,
     output reg [2:0] grant_op,
     output reg [3:0] grant_cls,
     output reg [5:0] grant_idx,
+    output reg       grant_replay,
+    output reg [2:0] grant_rpq_idx,
 
     // Status for the checker
     output wire [ 3:0] dwq_credits,
@@ -69,11 +81,12 @@ module atc_fe_arb (
   localparam RET_CNT_W = 3;
 
   // Source chosen in a class turn
-  localparam SRC_W = 2;
-  localparam [SRC_W-1:0] SRC_INSTALL = 2'd0;
-  localparam [SRC_W-1:0] SRC_RETURN = 2'd1;
-  localparam [SRC_W-1:0] SRC_READ = 2'd2;
-  localparam [SRC_W-1:0] SRC_WRITE = 2'd3;
+  localparam SRC_W = 3;
+  localparam [SRC_W-1:0] SRC_INSTALL = 3'd0;
+  localparam [SRC_W-1:0] SRC_REPLAY = 3'd1;
+  localparam [SRC_W-1:0] SRC_RETURN = 3'd2;
+  localparam [SRC_W-1:0] SRC_READ = 3'd3;
+  localparam [SRC_W-1:0] SRC_WRITE = 3'd4;
 
   localparam [2:0] MAINT_TURN = 3'd7;
 
@@ -95,18 +108,13 @@ module atc_fe_arb (
 
   // Return queues
   reg     [CLASSES*RET_DEPTH-1:0] ret_write_reg;
-  reg     [            IDX_W-1:0] ret_idx_reg          [0:CLASSES*RET_DEPTH-1];
+  reg     [            IDX_W-1:0] ret_idx_reg       [0:CLASSES*RET_DEPTH-1];
   reg     [CLASSES*RET_PTR_W-1:0] ret_rd_ptr_reg;
   reg     [CLASSES*RET_PTR_W-1:0] ret_rd_ptr_next;
   reg     [CLASSES*RET_PTR_W-1:0] ret_wr_ptr_reg;
   reg     [CLASSES*RET_PTR_W-1:0] ret_wr_ptr_next;
   reg     [CLASSES*RET_CNT_W-1:0] ret_count_reg;
   reg     [CLASSES*RET_CNT_W-1:0] ret_count_next;
-  reg     [          CLASSES-1:0] hold_reg;
-  reg     [          CLASSES-1:0] hold_next;
-  reg     [                  1:0] release_history_reg;
-  reg     [                  1:0] release_history_next;
-  wire                            release_recent;
   wire                            ret_push;
   reg                             ret_pop;
 
@@ -136,11 +144,14 @@ module atc_fe_arb (
   reg     [    CLASSES*SRC_W-1:0] cand_src;
   reg     [     CLASSES*OP_W-1:0] cand_op;
   reg     [    CLASSES*IDX_W-1:0] cand_idx;
+  reg     [    CLASSES*RPQ_W-1:0] cand_slot;
+  reg     [            RPQ_W-1:0] replay_slot;
   reg     [  CLS_W+RET_PTR_W-1:0] ret_slot;
   reg                             ret_head_write;
   reg     [            IDX_W-1:0] ret_head_idx;
   reg     [         WR_TRK_W-1:0] wr_head_next_idx;
   reg                             offer_install;
+  reg                             offer_replay;
   reg                             offer_return;
   reg                             offer_read;
   reg                             offer_write;
@@ -159,6 +170,7 @@ module atc_fe_arb (
   reg     [             OP_W-1:0] win_op;
   reg     [            IDX_W-1:0] win_idx;
   reg     [            CLS_W-1:0] win_cls;
+  reg     [            RPQ_W-1:0] win_slot;
   reg                             take_credit;
   reg                             seen_grant;
 
@@ -204,10 +216,11 @@ module atc_fe_arb (
 
   // Offers of each class
   always @* begin
-    cls_req  = {CLASSES{1'b0}};
-    cand_src = {(CLASSES * SRC_W) {1'b0}};
-    cand_op  = {(CLASSES * OP_W) {1'b0}};
-    cand_idx = {(CLASSES * IDX_W) {1'b0}};
+    cls_req   = {CLASSES{1'b0}};
+    cand_src  = {(CLASSES * SRC_W) {1'b0}};
+    cand_op   = {(CLASSES * OP_W) {1'b0}};
+    cand_idx  = {(CLASSES * IDX_W) {1'b0}};
+    cand_slot = {(CLASSES * RPQ_W) {1'b0}};
     for (c = 0; c < CLASSES; c = c + 1) begin
       ret_slot = {c[CLS_W-1:0], ret_rd_ptr_reg[c*RET_PTR_W+:RET_PTR_W]};
       ret_head_write = ret_write_reg[ret_slot];
@@ -215,16 +228,23 @@ module atc_fe_arb (
 
       // Install offers come straight from the MSHR file, which drops an
       // offer on its grant within the same cycle.
+      replay_slot = rpq_offer_slot[c*RPQ_W+:RPQ_W];
       offer_install = inst_req[c] && credit_ok;
+      offer_replay = rpq_offer[c] && (!rpq_offer_write[c] || credit_ok);
       offer_return = elig_return_reg[c] && (!ret_head_write || credit_ok);
       offer_read = elig_read_reg[c];
       offer_write = elig_write_reg[c] && credit_ok;
-      cls_req[c] = offer_install || offer_return || offer_read || offer_write;
+      cls_req[c] = offer_install || offer_replay || offer_return || offer_read || offer_write;
+      cand_slot[c*RPQ_W+:RPQ_W] = replay_slot;
 
       if (offer_install) begin
         cand_src[c*SRC_W+:SRC_W] = SRC_INSTALL;
         cand_op[c*OP_W+:OP_W]    = OP_INSTALL;
         cand_idx[c*IDX_W+:IDX_W] = {1'b0, inst_req_idx[c*MSHR_W+:MSHR_W]};
+      end else if (offer_replay) begin
+        cand_src[c*SRC_W+:SRC_W] = SRC_REPLAY;
+        cand_op[c*OP_W+:OP_W]    = rpq_offer_write[c] ? OP_WRITE : OP_READ;
+        cand_idx[c*IDX_W+:IDX_W] = rpq_entry_idx[replay_slot*IDX_W+:IDX_W];
       end else if (offer_return) begin
         cand_src[c*SRC_W+:SRC_W] = SRC_RETURN;
         cand_op[c*OP_W+:OP_W]    = ret_head_write ? OP_WRITE : OP_READ;
@@ -271,15 +291,17 @@ module atc_fe_arb (
 
   // Winner fields, AND-OR over the one-hot class grant
   always @* begin
-    win_src = {SRC_W{1'b0}};
-    win_op  = {OP_W{1'b0}};
-    win_idx = {IDX_W{1'b0}};
-    win_cls = {CLS_W{1'b0}};
+    win_src  = {SRC_W{1'b0}};
+    win_op   = {OP_W{1'b0}};
+    win_idx  = {IDX_W{1'b0}};
+    win_cls  = {CLS_W{1'b0}};
+    win_slot = {RPQ_W{1'b0}};
     for (c = 0; c < CLASSES; c = c + 1) begin
-      win_src = win_src | ({SRC_W{cls_grant[c]}} & cand_src[c*SRC_W+:SRC_W]);
-      win_op  = win_op | ({OP_W{cls_grant[c]}} & cand_op[c*OP_W+:OP_W]);
-      win_idx = win_idx | ({IDX_W{cls_grant[c]}} & cand_idx[c*IDX_W+:IDX_W]);
-      win_cls = win_cls | ({CLS_W{cls_grant[c]}} & c[CLS_W-1:0]);
+      win_src  = win_src | ({SRC_W{cls_grant[c]}} & cand_src[c*SRC_W+:SRC_W]);
+      win_op   = win_op | ({OP_W{cls_grant[c]}} & cand_op[c*OP_W+:OP_W]);
+      win_idx  = win_idx | ({IDX_W{cls_grant[c]}} & cand_idx[c*IDX_W+:IDX_W]);
+      win_cls  = win_cls | ({CLS_W{cls_grant[c]}} & c[CLS_W-1:0]);
+      win_slot = win_slot | ({RPQ_W{cls_grant[c]}} & cand_slot[c*RPQ_W+:RPQ_W]);
     end
   end
 
@@ -289,6 +311,10 @@ module atc_fe_arb (
     grant_op         = maint_win ? maint_req_op : win_op;
     grant_cls        = maint_win ? {CLS_W{1'b0}} : win_cls;
     grant_idx        = maint_win ? maint_req_idx : win_idx;
+    grant_replay     = traffic_win && (win_src == SRC_REPLAY);
+    grant_rpq_idx    = win_slot;
+    rpq_grant_valid  = grant_replay;
+    rpq_grant_slot   = win_slot;
     inst_grant_valid = traffic_win && (win_src == SRC_INSTALL);
     inst_grant_idx   = win_idx[MSHR_W-1:0];
     maint_req_ready  = maint_win;
@@ -297,8 +323,9 @@ module atc_fe_arb (
     ret_pop          = traffic_win && (win_src == SRC_RETURN);
   end
 
-  // Returns from S3. A returned maintenance lookup goes back to its engine.
-  assign ret_push = s3_valid && (s3_kind == KIND_RETURN) && (s3_op != OP_MAINT);
+  // Returns from S3. A parked request waits in the replay queue, and a
+  // returned maintenance lookup goes back to its engine.
+  assign ret_push = s3_valid && (s3_kind == KIND_RETURN) && (s3_op != OP_MAINT) && !s3_park;
 
   always @* begin
     ret_rd_ptr_next = ret_rd_ptr_reg;
@@ -318,29 +345,6 @@ module atc_fe_arb (
     end
   end
 
-  // A release in the same cycle as a return, or in the two cycles before it,
-  // leaves the class free. The returned request searched the MSHR and
-  // write-back buffer in S2, and a write-back buffer entry reports its
-  // release in the cycle before it leaves the CAM, so that release may
-  // already be gone when the return reaches us.
-  always @* begin
-    hold_next = hold_reg;
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      if (ret_push && (s3_cls == c[CLS_W-1:0]) && !release_recent) begin
-        hold_next[c] = 1'b1;
-      end
-    end
-    if (hold_release) begin
-      hold_next = {CLASSES{1'b0}};
-    end
-  end
-
-  always @* begin
-    release_history_next = {release_history_reg[0], hold_release};
-  end
-
-  assign release_recent = |release_history_reg;
-
   // Eligibility for the next cycle. A write head that gets ready in this
   // cycle is seen one cycle later, which is only conservative because a
   // queued write never loses its readiness.
@@ -348,7 +352,7 @@ module atc_fe_arb (
     for (c = 0; c < CLASSES; c = c + 1) begin
       ret_empty_next = ret_count_next[c*RET_CNT_W+:RET_CNT_W] == {RET_CNT_W{1'b0}};
       wr_head_next_idx = wrq_head_next[c*WR_TRK_W+:WR_TRK_W];
-      elig_return_next[c] = !ret_empty_next && !hold_next[c];
+      elig_return_next[c] = !ret_empty_next && rpq_release[c];
       elig_read_next[c] = ret_empty_next && rdq_nonempty_next[c];
       elig_write_next[c] = ret_empty_next && wrq_nonempty_next[c] && wr_ready[wr_head_next_idx];
     end
@@ -384,31 +388,27 @@ module atc_fe_arb (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ret_rd_ptr_reg      <= {(CLASSES * RET_PTR_W) {1'b0}};
-      ret_wr_ptr_reg      <= {(CLASSES * RET_PTR_W) {1'b0}};
-      ret_count_reg       <= {(CLASSES * RET_CNT_W) {1'b0}};
-      hold_reg            <= {CLASSES{1'b0}};
-      release_history_reg <= 2'b00;
-      elig_return_reg     <= {CLASSES{1'b0}};
-      elig_read_reg       <= {CLASSES{1'b0}};
-      elig_write_reg      <= {CLASSES{1'b0}};
-      prefer_write_reg    <= {CLASSES{1'b0}};
-      rr_mask_reg         <= {CLASSES{1'b0}};
-      maint_count_reg     <= 3'd0;
-      credit_reg          <= DWQ_DEPTH[DWQ_CNT_W-1:0];
+      ret_rd_ptr_reg   <= {(CLASSES * RET_PTR_W) {1'b0}};
+      ret_wr_ptr_reg   <= {(CLASSES * RET_PTR_W) {1'b0}};
+      ret_count_reg    <= {(CLASSES * RET_CNT_W) {1'b0}};
+      elig_return_reg  <= {CLASSES{1'b0}};
+      elig_read_reg    <= {CLASSES{1'b0}};
+      elig_write_reg   <= {CLASSES{1'b0}};
+      prefer_write_reg <= {CLASSES{1'b0}};
+      rr_mask_reg      <= {CLASSES{1'b0}};
+      maint_count_reg  <= 3'd0;
+      credit_reg       <= DWQ_DEPTH[DWQ_CNT_W-1:0];
     end else begin
-      ret_rd_ptr_reg      <= ret_rd_ptr_next;
-      ret_wr_ptr_reg      <= ret_wr_ptr_next;
-      ret_count_reg       <= ret_count_next;
-      hold_reg            <= hold_next;
-      release_history_reg <= release_history_next;
-      elig_return_reg     <= elig_return_next;
-      elig_read_reg       <= elig_read_next;
-      elig_write_reg      <= elig_write_next;
-      prefer_write_reg    <= prefer_write_next;
-      rr_mask_reg         <= rr_mask_next;
-      maint_count_reg     <= maint_count_next;
-      credit_reg          <= credit_next;
+      ret_rd_ptr_reg   <= ret_rd_ptr_next;
+      ret_wr_ptr_reg   <= ret_wr_ptr_next;
+      ret_count_reg    <= ret_count_next;
+      elig_return_reg  <= elig_return_next;
+      elig_read_reg    <= elig_read_next;
+      elig_write_reg   <= elig_write_next;
+      prefer_write_reg <= prefer_write_next;
+      rr_mask_reg      <= rr_mask_next;
+      maint_count_reg  <= maint_count_next;
+      credit_reg       <= credit_next;
     end
   end
 

@@ -62,7 +62,14 @@ module atc_frontend #(
     input wire [1:0] dwq_credit_ret,
     input wire       dwq_drain_req,
 
-    input wire hold_release,
+    // Replay queue
+    input  wire [15:0] rpq_offer,
+    input  wire [47:0] rpq_offer_slot,
+    input  wire [15:0] rpq_offer_write,
+    input  wire [47:0] rpq_entry_idx,
+    input  wire [15:0] rpq_release,
+    output wire        rpq_grant_valid,
+    output wire [ 2:0] rpq_grant_slot,
 
     // Issue into S1
     output reg        iss_valid,
@@ -71,6 +78,8 @@ module atc_frontend #(
     output reg [38:0] iss_laddr,
     output reg [ 5:0] iss_idx,
     output reg        iss_full,
+    output reg        iss_replay,
+    output reg [ 2:0] iss_rpq_idx,
 
     // Write data buffer read, data one cycle after the address
     input  wire         wdb_rd_en,
@@ -84,6 +93,7 @@ module atc_frontend #(
     input wire [3:0] s3_cls,
     input wire [5:0] s3_idx,
     input wire [2:0] s3_kind,
+    input wire       s3_park,
 
     // Accepted requests, one cycle after the handshake
     output reg       rd_alloc_valid,
@@ -171,6 +181,8 @@ module atc_frontend #(
   wire    [       OP_W-1:0] grant_op;
   wire    [      CLS_W-1:0] grant_cls;
   wire    [      IDX_W-1:0] grant_idx;
+  wire                      grant_replay;
+  wire    [      RPQ_W-1:0] grant_rpq_idx;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [  DWQ_CNT_W-1:0] dwq_credits;
@@ -412,16 +424,25 @@ module atc_frontend #(
       .maint_req_idx   (maint_req_idx),
       .dwq_credit_ret  (dwq_credit_ret),
       .dwq_drain_req   (dwq_drain_req),
-      .hold_release    (hold_release),
+      .rpq_offer       (rpq_offer),
+      .rpq_offer_slot  (rpq_offer_slot),
+      .rpq_offer_write (rpq_offer_write),
+      .rpq_entry_idx   (rpq_entry_idx),
+      .rpq_release     (rpq_release),
+      .rpq_grant_valid (rpq_grant_valid),
+      .rpq_grant_slot  (rpq_grant_slot),
       .s3_valid        (s3_valid),
       .s3_op           (s3_op),
       .s3_cls          (s3_cls),
       .s3_idx          (s3_idx),
       .s3_kind         (s3_kind),
+      .s3_park         (s3_park),
       .grant_valid     (grant_valid),
       .grant_op        (grant_op),
       .grant_cls       (grant_cls),
       .grant_idx       (grant_idx),
+      .grant_replay    (grant_replay),
+      .grant_rpq_idx   (grant_rpq_idx),
       .dwq_credits     (dwq_credits),
       .ret_full        (ret_full)
   );
@@ -443,12 +464,16 @@ module atc_frontend #(
       iss_cls   <= {CLS_W{1'b0}};
       iss_idx   <= {IDX_W{1'b0}};
       iss_full  <= 1'b0;
+      iss_replay <= 1'b0;
+      iss_rpq_idx <= {RPQ_W{1'b0}};
     end else begin
       iss_valid <= grant_valid;
       iss_op    <= grant_op;
       iss_cls   <= grant_cls;
       iss_idx   <= grant_idx;
       iss_full  <= (grant_op == OP_WRITE) && wr_full_reg[grant_idx[WR_TRK_W-1:0]];
+      iss_replay <= grant_replay;
+      iss_rpq_idx <= grant_rpq_idx;
     end
   end
 
