@@ -11,6 +11,7 @@ rtl/atc_repl.v
 rtl/atc_learn_sampler.v
 rtl/atc_learn_hist.v
 rtl/atc_learn.v
+rtl/atc_tag_decide.v
 rtl/atc_tagpipe.v
 rtl/atc_mshr_entry.v
 rtl/atc_mshr.v
@@ -21,4 +22,5 @@ rtl/atc_memif.v
 rtl/atc_resp.v
 rtl/atc_regs.v
 rtl/atc_maint.v
+rtl/atc_replay.v
 rtl/atc_slc.v

@@ -184,6 +184,8 @@ module atc_slc #(
   wire [       LADDR_W-1:0] iss_laddr;
   wire [         IDX_W-1:0] iss_idx;
   wire                      iss_full;
+  wire                      iss_replay;
+  wire [         RPQ_W-1:0] iss_rpq_idx;
 
   // Write data buffer read, address in S2 and data in S3
   wire                      wdb_rd_en;
@@ -215,6 +217,26 @@ module atc_slc #(
   wire                      s3_copy;
   wire [         WBB_W-1:0] s3_copy_idx;
   wire                      s2_tag_hit;
+  wire [        PARK_W-1:0] s3_park_reason;
+  wire [        MSHR_W-1:0] s3_park_arg;
+  wire [REPLAY_ENTRIES-1:0] s3_park_line;
+
+  // Replay queue
+  wire                      s2_lk_replay;
+  wire [         RPQ_W-1:0] s2_lk_rpq_idx;
+  wire [REPLAY_ENTRIES-1:0] rpq_lk_match;
+  wire                      rpq_free_valid;
+  wire [         RPQ_W-1:0] rpq_free_idx;
+  wire                      rpq_limit_room;
+  wire                      rpq_mshr_block;
+  wire                      rpq_wbb_block;
+  wire [       CLASSES-1:0] rpq_offer;
+  wire [ CLASSES*RPQ_W-1:0] rpq_offer_slot;
+  wire [       CLASSES-1:0] rpq_offer_write;
+  wire [REPLAY_ENTRIES*IDX_W-1:0] rpq_entry_idx;
+  wire [       CLASSES-1:0] rpq_release;
+  wire                      rpq_grant_valid;
+  wire [         RPQ_W-1:0] rpq_grant_slot;
 
   // MSHR lookups by the tag pipeline
   wire [       LADDR_W-1:0] s2_lk_laddr;
@@ -349,9 +371,12 @@ module atc_slc #(
   wire                      wbb_idle;
   wire [   WBB_ENTRIES-1:0] wbb_valid;
 
-  wire                      hold_release;
-
-  assign hold_release = mshr_freed | wbb_freed;
+  // Free pulses of the MSHR file and the buffer. Every wake-up is a level
+  // now, so nothing reads them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                      unused_free_pulses;
+  assign unused_free_pulses = &{1'b0, mshr_freed, wbb_freed};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Defaults of signals whose driving unit does not drive them yet. Each
   // owner removes its group when it connects the real signal, and the sink
@@ -359,9 +384,9 @@ module atc_slc #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_pending_units;
   assign unused_pending_units = &{1'b0, cfg_rd_reserve, cfg_rd_max, cfg_wr_reserve, cfg_wr_max,
-                                  cfg_wb_maint, lrn_init_busy, s3_park, s3_replay, s3_rpq_idx,
-                                  s3_copy, s3_copy_idx, s2_tag_hit, wbcp_req_valid, wbcp_req_mshr,
-                                  wbcp_req_wbb, wbcp_req_ready, wbb_maint_ok, wbcp_valid, wbcp_mshr, wbcp_data};
+                                  cfg_wb_maint, lrn_init_busy, s3_copy, s3_copy_idx, s2_tag_hit,
+                                  wbcp_req_valid, wbcp_req_mshr, wbcp_req_wbb, wbcp_req_ready,
+                                  wbcp_valid, wbcp_mshr, wbcp_data};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Room outputs, front end
@@ -377,16 +402,6 @@ module atc_slc #(
 
   // Sampler history clear, learning
   assign lrn_init_busy = 1'b0;
-
-  // Park and replay outcome, tag pipeline
-  assign s3_park = 1'b0;
-  assign s3_replay = 1'b0;
-  assign s3_rpq_idx = {RPQ_W{1'b0}};
-
-  // Buffer copy decision and S2 tag result, tag pipeline
-  assign s3_copy = 1'b0;
-  assign s3_copy_idx = {WBB_W{1'b0}};
-  assign s2_tag_hit = 1'b0;
 
   // Copy requests, MSHR file
   assign wbcp_req_valid = 1'b0;
@@ -436,13 +451,21 @@ module atc_slc #(
       .inst_grant_idx   (inst_grant_idx),
       .dwq_credit_ret   (dwq_credit_ret),
       .dwq_drain_req    (dwq_drain_req),
-      .hold_release     (hold_release),
+      .rpq_offer        (rpq_offer),
+      .rpq_offer_slot   (rpq_offer_slot),
+      .rpq_offer_write  (rpq_offer_write),
+      .rpq_entry_idx    (rpq_entry_idx),
+      .rpq_release      (rpq_release),
+      .rpq_grant_valid  (rpq_grant_valid),
+      .rpq_grant_slot   (rpq_grant_slot),
       .iss_valid        (iss_valid),
       .iss_op           (iss_op),
       .iss_cls          (iss_cls),
       .iss_laddr        (iss_laddr),
       .iss_idx          (iss_idx),
       .iss_full         (iss_full),
+      .iss_replay       (iss_replay),
+      .iss_rpq_idx      (iss_rpq_idx),
       .wdb_rd_en        (wdb_rd_en),
       .wdb_rd_idx       (wdb_rd_idx),
       .wdb_rd_data      (wdb_rd_data),
@@ -452,6 +475,7 @@ module atc_slc #(
       .s3_cls           (s3_cls),
       .s3_idx           (s3_idx),
       .s3_kind          (s3_kind),
+      .s3_park          (s3_park),
       .rd_alloc_valid   (rd_alloc_valid),
       .rd_alloc_idx     (rd_alloc_idx),
       .rd_alloc_id      (rd_alloc_id),
@@ -474,7 +498,10 @@ module atc_slc #(
 
   // Tag pipeline with the replacement engine
   atc_tagpipe #(
-      .SET_W(SET_W)
+      .SET_W   (SET_W),
+      // Lookups that find their line in the write-back buffer park until the
+      // buffer's copy path is connected
+      .WBB_COPY(0)
   ) u_tag (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -486,6 +513,8 @@ module atc_slc #(
       .iss_laddr      (iss_laddr),
       .iss_idx        (iss_idx),
       .iss_full       (iss_full),
+      .iss_replay     (iss_replay),
+      .iss_rpq_idx    (iss_rpq_idx),
       .wdb_rd_en      (wdb_rd_en),
       .wdb_rd_idx     (wdb_rd_idx),
       .inst_lk_idx    (inst_lk_idx),
@@ -506,8 +535,18 @@ module atc_slc #(
       .wbb_free_valid (wbb_free_valid),
       .wbb_free_idx   (wbb_free_idx),
       .wbb_alloc_ok   (wbb_alloc_ok),
+      .wbb_maint_ok   (wbb_maint_ok),
+      .s2_tag_hit     (s2_tag_hit),
       .s3_inst_resp   (s3_inst_resp),
       .s3_inst_dirty  (s3_inst_dirty),
+      .s2_lk_replay   (s2_lk_replay),
+      .s2_lk_rpq_idx  (s2_lk_rpq_idx),
+      .rpq_lk_match   (rpq_lk_match),
+      .rpq_free_valid (rpq_free_valid),
+      .rpq_free_idx   (rpq_free_idx),
+      .rpq_limit_room (rpq_limit_room),
+      .rpq_mshr_block (rpq_mshr_block),
+      .rpq_wbb_block  (rpq_wbb_block),
       .s3_valid       (s3_valid),
       .s3_op          (s3_op),
       .s3_cls         (s3_cls),
@@ -526,7 +565,54 @@ module atc_slc #(
       .lrn_pdp_age    (lrn_pdp_age),
       .lrn_pd         (lrn_pd),
       .s3_draw        (s3_draw),
+      .s3_park        (s3_park),
+      .s3_park_reason (s3_park_reason),
+      .s3_park_arg    (s3_park_arg),
+      .s3_park_line   (s3_park_line),
+      .s3_replay      (s3_replay),
+      .s3_rpq_idx     (s3_rpq_idx),
+      .s3_copy        (s3_copy),
+      .s3_copy_idx    (s3_copy_idx),
       .pipe_idle      (pipe_idle)
+  );
+
+  // Replay queue
+  atc_replay u_replay (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s2_lk_laddr    (s2_lk_laddr),
+      .s2_lk_replay   (s2_lk_replay),
+      .s2_lk_rpq_idx  (s2_lk_rpq_idx),
+      .rpq_lk_match   (rpq_lk_match),
+      .rpq_free_valid (rpq_free_valid),
+      .rpq_free_idx   (rpq_free_idx),
+      .rpq_limit_room (rpq_limit_room),
+      .rpq_mshr_block (rpq_mshr_block),
+      .rpq_wbb_block  (rpq_wbb_block),
+      .s3_valid       (s3_valid),
+      .s3_op          (s3_op),
+      .s3_cls         (s3_cls),
+      .s3_laddr       (s3_laddr),
+      .s3_idx         (s3_idx),
+      .s3_kind        (s3_kind),
+      .s3_park        (s3_park),
+      .s3_park_reason (s3_park_reason),
+      .s3_park_arg    (s3_park_arg),
+      .s3_park_line   (s3_park_line),
+      .s3_replay      (s3_replay),
+      .s3_rpq_idx     (s3_rpq_idx),
+      .mshr_free_valid(mshr_free_valid),
+      .mshr_alloc_ok  (mshr_alloc_ok),
+      .wbb_free_valid (wbb_free_valid),
+      .wbb_alloc_ok   (wbb_alloc_ok),
+      .wbb_valid      (wbb_valid),
+      .rpq_offer      (rpq_offer),
+      .rpq_offer_slot (rpq_offer_slot),
+      .rpq_offer_write(rpq_offer_write),
+      .rpq_entry_idx  (rpq_entry_idx),
+      .rpq_grant_valid(rpq_grant_valid),
+      .rpq_grant_slot (rpq_grant_slot),
+      .rpq_release    (rpq_release)
   );
 
   // Policy learning
