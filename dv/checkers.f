@@ -7,6 +7,7 @@ dv/checkers/atc_mshr_chk.sv
 dv/checkers/atc_regs_chk.sv
 dv/checkers/atc_resp_chk.sv
 dv/checkers/atc_tagpipe_chk.sv
+dv/checkers/atc_replay_chk.sv
 dv/checkers/atc_wbb_chk.sv
 +incdir+dv/formal
 dv/formal/atc_fe_order_prop.sv

@@ -14,7 +14,11 @@ module atc_cover #(
     input logic        s3_evict_dirty,
     input logic [ 1:0] s3_inst_resp,
     input logic        s3_inst_bypass,
-    input logic        s3_inst_dirty
+    input logic        s3_inst_dirty,
+    input logic        s3_park,
+    input logic [ 2:0] s3_park_reason,
+    input logic        s3_replay,
+    input logic        s3_copy
 );
 
   localparam logic [2:0] OP_READ = 3'd0;
@@ -30,6 +34,12 @@ module atc_cover #(
   localparam logic [2:0] KIND_RETURN = 3'd5;
   localparam logic [2:0] KIND_INSTALL = 3'd6;
   localparam logic [2:0] KIND_OTHER = 3'd7;
+
+  localparam logic [2:0] PARK_MSHR = 3'd0;
+  localparam logic [2:0] PARK_WBB_PARTIAL = 3'd1;
+  localparam logic [2:0] PARK_BYPASS_WRITE = 3'd2;
+  localparam logic [2:0] PARK_WBB_CAP = 3'd3;
+  localparam logic [2:0] PARK_LINE = 3'd4;
 
   logic read_now;
   logic write_now;
@@ -69,6 +79,25 @@ module atc_cover #(
   cov_write_full: cover property (@(posedge clk) disable iff (!rst_n) write_now && s3_kind == KIND_FULL_WRITE);
   cov_write_bypass: cover property (@(posedge clk) disable iff (!rst_n) write_now && s3_kind == KIND_BYPASS);
   cov_write_return: cover property (@(posedge clk) disable iff (!rst_n) write_now && s3_kind == KIND_RETURN);
+
+  // Parks by reason, returns to the class queue, and replays
+  cov_park_mshr: cover property (@(posedge clk) disable iff (!rst_n)
+      s3_park && s3_park_reason == PARK_MSHR);
+  cov_park_wbb_partial: cover property (@(posedge clk) disable iff (!rst_n)
+      s3_park && s3_park_reason == PARK_WBB_PARTIAL);
+  cov_park_bypass_write: cover property (@(posedge clk) disable iff (!rst_n)
+      s3_park && s3_park_reason == PARK_BYPASS_WRITE);
+  cov_park_wbb_cap: cover property (@(posedge clk) disable iff (!rst_n)
+      s3_park && s3_park_reason == PARK_WBB_CAP);
+  cov_park_line: cover property (@(posedge clk) disable iff (!rst_n)
+      s3_park && s3_park_reason == PARK_LINE);
+  cov_return_to_class: cover property (@(posedge clk) disable iff (!rst_n)
+      lookup_now && s3_kind == KIND_RETURN && !s3_park);
+  cov_replay_done: cover property (@(posedge clk) disable iff (!rst_n)
+      s3_replay && s3_kind != KIND_RETURN);
+  cov_replay_again: cover property (@(posedge clk) disable iff (!rst_n)
+      s3_replay && s3_kind == KIND_RETURN);
+  cov_buffer_copy: cover property (@(posedge clk) disable iff (!rst_n) s3_copy);
 
   // Installs and the init sweep
   cov_install_clean: cover property (@(posedge clk) disable iff (!rst_n)

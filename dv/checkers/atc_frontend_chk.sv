@@ -28,6 +28,7 @@ module atc_frontend_chk (
     input logic [ 2:0] s3_op,
     input logic [ 3:0] s3_cls,
     input logic [ 2:0] s3_kind,
+    input logic        s3_park,
     input logic        rd_alloc_valid,
     input logic [ 5:0] rd_alloc_idx,
     input logic [ 7:0] rd_alloc_id,
@@ -173,7 +174,7 @@ module atc_frontend_chk (
   // Return queues and credits
   a_ret_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_valid && s3_kind == KIND_RETURN && s3_op != OP_MAINT |-> !ret_full[s3_cls]);
+      s3_valid && s3_kind == KIND_RETURN && s3_op != OP_MAINT && !s3_park |-> !ret_full[s3_cls]);
   a_ret_op :
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_valid && s3_kind == KIND_RETURN |->

@@ -17,6 +17,7 @@ module atc_tagpipe_chk #(
     input logic        wbb_free_valid,
     input logic [ 3:0] wbb_free_idx,
     input logic [15:0] wbb_alloc_ok,
+    input logic        wbb_maint_ok,
     input logic        s3_valid,
     input logic [ 2:0] s3_op,
     input logic [ 3:0] s3_cls,
@@ -31,6 +32,14 @@ module atc_tagpipe_chk #(
     input logic [38:0] s3_evict_laddr,
     input logic [ 3:0] s3_wbb_idx,
     input logic        s3_draw,
+    input logic        s3_park,
+    input logic [ 2:0] s3_park_reason,
+    input logic [ 4:0] s3_park_arg,
+    input logic [ 7:0] s3_park_line,
+    input logic        s3_replay,
+    input logic [ 2:0] s3_rpq_idx,
+    input logic        s3_copy,
+    input logic [ 3:0] s3_copy_idx,
     input logic [15:0] hit_ways,
     input logic [15:0] pend_c,
     input logic [15:0] s3_mask_reg,
@@ -38,6 +47,7 @@ module atc_tagpipe_chk #(
     input logic [15:0] elig_ways,
     input logic [15:0] valid_ways,
     input logic        tag_wr_en,
+    input logic [16*(41-SET_W)-1:0] row_new,
     input logic        state_wr_en,
     input logic [63:0] state_row,
     input logic [63:0] repl_row,
@@ -93,6 +103,22 @@ module atc_tagpipe_chk #(
     return ok;
   endfunction
 
+  localparam int TAG_W = 39 - SET_W;
+  localparam int ENTRY_W = TAG_W + 2;
+
+  // No two valid ways of a row hold one tag
+  function automatic logic tags_unique(input logic [16*ENTRY_W-1:0] row);
+    for (int i = 0; i < WAYS; i++) begin
+      for (int j = i + 1; j < WAYS; j++) begin
+        if (row[i*ENTRY_W+TAG_W+1] && row[j*ENTRY_W+TAG_W+1] &&
+            row[i*ENTRY_W+:TAG_W] == row[j*ENTRY_W+:TAG_W]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
   logic lookup;
   logic maint;
   logic completed;
@@ -135,7 +161,9 @@ module atc_tagpipe_chk #(
   a_s3_zero_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       !s3_valid |-> {s3_op, s3_cls, s3_laddr, s3_idx, s3_full, s3_kind, s3_way, s3_mshr,
-                     s3_evict, s3_evict_dirty, s3_evict_laddr, s3_wbb_idx, s3_draw} == '0);
+                     s3_evict, s3_evict_dirty, s3_evict_laddr, s3_wbb_idx, s3_draw, s3_park,
+                     s3_park_reason, s3_park_arg, s3_park_line, s3_replay, s3_rpq_idx, s3_copy,
+                     s3_copy_idx} == '0);
 
   a_s3_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -176,6 +204,9 @@ module atc_tagpipe_chk #(
   a_hit_unique :
   assert property (@(posedge clk) disable iff (!rst_n) lookup |-> $onehot0(hit_ways));
 
+  a_row_tags_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_wr_en |-> tags_unique(row_new));
+
   a_hit_way :
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_valid && s3_kind == KIND_HIT |-> hit_ways[s3_way]);
@@ -196,7 +227,27 @@ module atc_tagpipe_chk #(
 
   a_wbb_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      takes_wbb |-> wbb_free_valid && wbb_alloc_ok[s3_cls] && s3_wbb_idx == wbb_free_idx);
+      takes_wbb |-> wbb_free_valid && s3_wbb_idx == wbb_free_idx &&
+                    (s3_op == OP_MAINT ? wbb_maint_ok : wbb_alloc_ok[s3_cls]));
+
+  // Parks and copies
+  a_park_is_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_park |-> lookup && s3_kind == KIND_RETURN);
+
+  a_park_reason_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup && s3_kind == KIND_RETURN |-> s3_park_reason <= PARK_LINE);
+
+  a_park_line_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_park |-> (s3_park_line != '0) == (s3_park_reason == PARK_LINE));
+
+  a_replay_is_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_replay |-> lookup);
+
+  a_copy_takes_mshr :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_copy |-> takes_mshr);
 
   a_evict_kind :
   assert property (@(posedge clk) disable iff (!rst_n) s3_evict |-> victim_kind || maint);
