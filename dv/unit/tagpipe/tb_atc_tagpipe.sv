@@ -1,4 +1,4 @@
-// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -GSET_W=10 --top-module tb_atc_tagpipe -Mdir build/tagpipe_10 -o Vtb_atc_tagpipe rtl/atc_ram_1r1w.v rtl/atc_repl.v rtl/atc_tagpipe.v dv/checkers/atc_tagpipe_chk.sv dv/unit/tagpipe/tb_atc_tagpipe.sv && build/tagpipe_10/Vtb_atc_tagpipe +seed=1
+// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -GSET_W=10 --top-module tb_atc_tagpipe -Mdir build/tagpipe_10 -o Vtb_atc_tagpipe rtl/atc_ram_1r1w.v rtl/atc_repl.v rtl/atc_tag_decide.v rtl/atc_tagpipe.v dv/checkers/atc_tagpipe_chk.sv dv/unit/tagpipe/tb_atc_tagpipe.sv && build/tagpipe_10/Vtb_atc_tagpipe +seed=1
 
 module tb_atc_tagpipe #(
     parameter SET_W = 10
@@ -24,55 +24,75 @@ module tb_atc_tagpipe #(
   always #5 clk = ~clk;
 
   // Design under test
-  logic [    POLICY_W-1:0] cfg_policy;
-  logic [CLASSES*WAYS-1:0] cfg_way_mask;
-  logic                    iss_valid;
-  logic [        OP_W-1:0] iss_op;
-  logic [       CLS_W-1:0] iss_cls;
-  logic [     LADDR_W-1:0] iss_laddr;
-  logic [       IDX_W-1:0] iss_idx;
-  logic                    iss_full;
-  logic                    wdb_rd_en;
-  logic [    WR_TRK_W-1:0] wdb_rd_idx;
-  logic [      MSHR_W-1:0] inst_lk_idx;
-  logic [     LADDR_W-1:0] inst_lk_laddr;
-  logic [       WAY_W-1:0] inst_lk_way;
-  logic                    inst_lk_bypass;
-  logic [     LADDR_W-1:0] s2_lk_laddr;
-  logic                    mshr_lk_hit;
-  logic [      MSHR_W-1:0] mshr_lk_idx;
-  logic                    mshr_lk_bypass;
-  logic [        WAYS-1:0] mshr_lk_pend;
-  logic                    mshr_free_valid;
-  logic [      MSHR_W-1:0] mshr_free_idx;
-  logic [     CLASSES-1:0] mshr_alloc_ok;
-  logic                    wbb_lk_hit;
-  logic [       WBB_W-1:0] wbb_lk_idx;
-  logic                    wbb_lk_full;
-  logic                    wbb_free_valid;
-  logic [       WBB_W-1:0] wbb_free_idx;
-  logic [     CLASSES-1:0] wbb_alloc_ok;
-  logic [             1:0] s3_inst_resp;
-  logic                    s3_inst_dirty;
-  logic [     CLASSES-1:0] lrn_psel_msb;
-  logic [     CLASSES-1:0] lrn_brrip_hit;
-  logic [     CLASSES-1:0] lrn_pdp_age;
-  logic [CLASSES*PD_W-1:0] lrn_pd;
-  logic                    s3_valid;
-  logic [        OP_W-1:0] s3_op;
-  logic [       CLS_W-1:0] s3_cls;
-  logic [     LADDR_W-1:0] s3_laddr;
-  logic [       IDX_W-1:0] s3_idx;
-  logic                    s3_full;
-  logic [      KIND_W-1:0] s3_kind;
-  logic [       WAY_W-1:0] s3_way;
-  logic [      MSHR_W-1:0] s3_mshr;
-  logic                    s3_evict;
-  logic                    s3_evict_dirty;
-  logic [     LADDR_W-1:0] s3_evict_laddr;
-  logic [       WBB_W-1:0] s3_wbb_idx;
-  logic                    s3_draw;
-  logic                    pipe_idle;
+  logic [      POLICY_W-1:0] cfg_policy;
+  logic [  CLASSES*WAYS-1:0] cfg_way_mask;
+  logic                      iss_valid;
+  logic [          OP_W-1:0] iss_op;
+  logic [         CLS_W-1:0] iss_cls;
+  logic [       LADDR_W-1:0] iss_laddr;
+  logic [         IDX_W-1:0] iss_idx;
+  logic                      iss_full;
+  logic                      iss_replay;
+  logic [         RPQ_W-1:0] iss_rpq_idx;
+  logic                      wdb_rd_en;
+  logic [      WR_TRK_W-1:0] wdb_rd_idx;
+  logic [        MSHR_W-1:0] inst_lk_idx;
+  logic [       LADDR_W-1:0] inst_lk_laddr;
+  logic [         WAY_W-1:0] inst_lk_way;
+  logic                      inst_lk_bypass;
+  logic [       LADDR_W-1:0] s2_lk_laddr;
+  logic                      mshr_lk_hit;
+  logic [        MSHR_W-1:0] mshr_lk_idx;
+  logic                      mshr_lk_bypass;
+  logic [          WAYS-1:0] mshr_lk_pend;
+  logic                      mshr_free_valid;
+  logic [        MSHR_W-1:0] mshr_free_idx;
+  logic [       CLASSES-1:0] mshr_alloc_ok;
+  logic                      wbb_lk_hit;
+  logic [         WBB_W-1:0] wbb_lk_idx;
+  logic                      wbb_lk_full;
+  logic                      wbb_free_valid;
+  logic [         WBB_W-1:0] wbb_free_idx;
+  logic [       CLASSES-1:0] wbb_alloc_ok;
+  logic                      wbb_maint_ok;
+  logic                      s2_tag_hit;
+  logic                      s2_lk_replay;
+  logic [         RPQ_W-1:0] s2_lk_rpq_idx;
+  logic [REPLAY_ENTRIES-1:0] rpq_lk_match;
+  logic                      rpq_free_valid;
+  logic [         RPQ_W-1:0] rpq_free_idx;
+  logic                      rpq_limit_room;
+  logic                      rpq_mshr_block;
+  logic                      rpq_wbb_block;
+  logic [               1:0] s3_inst_resp;
+  logic                      s3_inst_dirty;
+  logic [       CLASSES-1:0] lrn_psel_msb;
+  logic [       CLASSES-1:0] lrn_brrip_hit;
+  logic [       CLASSES-1:0] lrn_pdp_age;
+  logic [  CLASSES*PD_W-1:0] lrn_pd;
+  logic                      s3_valid;
+  logic [          OP_W-1:0] s3_op;
+  logic [         CLS_W-1:0] s3_cls;
+  logic [       LADDR_W-1:0] s3_laddr;
+  logic [         IDX_W-1:0] s3_idx;
+  logic                      s3_full;
+  logic [        KIND_W-1:0] s3_kind;
+  logic [         WAY_W-1:0] s3_way;
+  logic [        MSHR_W-1:0] s3_mshr;
+  logic                      s3_evict;
+  logic                      s3_evict_dirty;
+  logic [       LADDR_W-1:0] s3_evict_laddr;
+  logic [         WBB_W-1:0] s3_wbb_idx;
+  logic                      s3_draw;
+  logic                      s3_park;
+  logic [        PARK_W-1:0] s3_park_reason;
+  logic [        MSHR_W-1:0] s3_park_arg;
+  logic [REPLAY_ENTRIES-1:0] s3_park_line;
+  logic                      s3_replay;
+  logic [         RPQ_W-1:0] s3_rpq_idx;
+  logic                      s3_copy;
+  logic [         WBB_W-1:0] s3_copy_idx;
+  logic                      pipe_idle;
 
   atc_tagpipe #(
       .SET_W(SET_W)
@@ -87,6 +107,8 @@ module tb_atc_tagpipe #(
       .iss_laddr      (iss_laddr),
       .iss_idx        (iss_idx),
       .iss_full       (iss_full),
+      .iss_replay     (iss_replay),
+      .iss_rpq_idx    (iss_rpq_idx),
       .wdb_rd_en      (wdb_rd_en),
       .wdb_rd_idx     (wdb_rd_idx),
       .inst_lk_idx    (inst_lk_idx),
@@ -107,8 +129,18 @@ module tb_atc_tagpipe #(
       .wbb_free_valid (wbb_free_valid),
       .wbb_free_idx   (wbb_free_idx),
       .wbb_alloc_ok   (wbb_alloc_ok),
+      .wbb_maint_ok   (wbb_maint_ok),
+      .s2_tag_hit     (s2_tag_hit),
       .s3_inst_resp   (s3_inst_resp),
       .s3_inst_dirty  (s3_inst_dirty),
+      .s2_lk_replay   (s2_lk_replay),
+      .s2_lk_rpq_idx  (s2_lk_rpq_idx),
+      .rpq_lk_match   (rpq_lk_match),
+      .rpq_free_valid (rpq_free_valid),
+      .rpq_free_idx   (rpq_free_idx),
+      .rpq_limit_room (rpq_limit_room),
+      .rpq_mshr_block (rpq_mshr_block),
+      .rpq_wbb_block  (rpq_wbb_block),
       .lrn_psel_msb   (lrn_psel_msb),
       .lrn_brrip_hit  (lrn_brrip_hit),
       .lrn_pdp_age    (lrn_pdp_age),
@@ -127,6 +159,14 @@ module tb_atc_tagpipe #(
       .s3_evict_laddr (s3_evict_laddr),
       .s3_wbb_idx     (s3_wbb_idx),
       .s3_draw        (s3_draw),
+      .s3_park        (s3_park),
+      .s3_park_reason (s3_park_reason),
+      .s3_park_arg    (s3_park_arg),
+      .s3_park_line   (s3_park_line),
+      .s3_replay      (s3_replay),
+      .s3_rpq_idx     (s3_rpq_idx),
+      .s3_copy        (s3_copy),
+      .s3_copy_idx    (s3_copy_idx),
       .pipe_idle      (pipe_idle)
   );
 
@@ -138,6 +178,8 @@ module tb_atc_tagpipe #(
     logic [LADDR_W-1:0] laddr;
     logic [IDX_W-1:0] idx;
     bit full;
+    bit replay;
+    logic [RPQ_W-1:0] rpq_idx;
   } op_t;
 
   // Expected S3 outcome
@@ -150,6 +192,12 @@ module tb_atc_tagpipe #(
     logic [LADDR_W-1:0] evict_laddr;
     logic [WBB_W-1:0] wbb_idx;
     bit draw;
+    bit park;
+    logic [PARK_W-1:0] reason;
+    logic [MSHR_W-1:0] park_arg;
+    logic [REPLAY_ENTRIES-1:0] park_line;
+    bit copy;
+    logic [WBB_W-1:0] copy_idx;
   } outcome_t;
 
   // Reference tags and replacement state (LRU rank, RRPV or RPD)
@@ -182,6 +230,18 @@ module tb_atc_tagpipe #(
   bit wbb_busy[WBB_ENTRIES];
   logic [LADDR_W-1:0] wbb_line[WBB_ENTRIES];
   int wbb_timer[WBB_ENTRIES];
+  bit wbb_full[WBB_ENTRIES];
+  int wbb_age[WBB_ENTRIES];
+  int wbb_seq = 0;
+
+  // Replay queue as the pipeline sees it: parked requests with their reason
+  // and the order in which they first parked
+  bit rpq_valid[REPLAY_ENTRIES];
+  bit rpq_inflight[REPLAY_ENTRIES];
+  op_t rpq_op[REPLAY_ENTRIES];
+  logic [PARK_W-1:0] rpq_reason[REPLAY_ENTRIES];
+  int rpq_order[REPLAY_ENTRIES];
+  int rpq_seq = 0;
 
   // Environment updates of one S3 outcome, applied at the next negedge
   typedef struct {
@@ -198,6 +258,7 @@ module tb_atc_tagpipe #(
     bit wbb_alloc;
     logic [WBB_W-1:0] wbb_idx;
     logic [LADDR_W-1:0] wbb_line;
+    bit wbb_full;
   } env_update_t;
 
   env_update_t pending_update;
@@ -243,6 +304,12 @@ module tb_atc_tagpipe #(
   int maint_returns = 0;
   int maint_absent = 0;
   int policies_run = 0;
+  int park_count[8];
+  int class_returns = 0;
+  int replays_done = 0;
+  int replays_parked = 0;
+  int copies = 0;
+  int mshr_blocked = 0;
 
   int seed;
   int num_ops;
@@ -393,6 +460,79 @@ module tb_atc_tagpipe #(
     return best;
   endfunction
 
+  // Newest buffer entry of a line, or -1
+  function automatic int newest_wbb(logic [LADDR_W-1:0] laddr);
+    int found;
+    found = -1;
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      if (wbb_busy[e] && wbb_line[e] == laddr && (found < 0 || wbb_age[e] > wbb_age[found])) begin
+        found = e;
+      end
+    end
+    return found;
+  endfunction
+
+  // Entry e parked before the request, which is new or the replay of another
+  function automatic bit rpq_ahead(int e, op_t op);
+    if (!rpq_valid[e]) return 1'b0;
+    if (!op.replay) return 1'b1;
+    return e != int'(op.rpq_idx) && rpq_order[e] < rpq_order[op.rpq_idx];
+  endfunction
+
+  function automatic bit rpq_waits(op_t op, logic [PARK_W-1:0] reason);
+    for (int e = 0; e < REPLAY_ENTRIES; e++) begin
+      if (rpq_ahead(e, op) && rpq_reason[e] == reason && rpq_op[e].cls == op.cls) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int rpq_limit_entries();
+    int n = 0;
+    for (int e = 0; e < REPLAY_ENTRIES; e++) begin
+      if (rpq_valid[e] && (rpq_reason[e] == PARK_MSHR || rpq_reason[e] == PARK_WBB_CAP)) n++;
+    end
+    return n;
+  endfunction
+
+  // The replay queue after the outcome of a lookup
+  function automatic void rpq_update(op_t op, outcome_t out);
+    int slot;
+    if (out.park) begin
+      park_count[out.reason]++;
+      if (op.replay) begin
+        slot = int'(op.rpq_idx);
+        replays_parked++;
+      end else begin
+        slot = int'(rpq_free_idx);
+        if (rpq_valid[slot]) begin
+          $error("replay entry %0d taken twice", slot);
+          errors++;
+        end
+        rpq_valid[slot] = 1'b1;
+        rpq_op[slot]    = op;
+        rpq_order[slot] = rpq_seq++;
+      end
+      rpq_reason[slot]   = out.reason;
+      rpq_inflight[slot] = 1'b0;
+    end else if (out.kind == KIND_RETURN) begin
+      class_returns++;
+    end else if (op.replay) begin
+      rpq_valid[op.rpq_idx] = 1'b0;
+      rpq_inflight[op.rpq_idx] = 1'b0;
+      replays_done++;
+    end
+  endfunction
+
+  function automatic void rpq_clear();
+    for (int e = 0; e < REPLAY_ENTRIES; e++) begin
+      rpq_valid[e] = 1'b0;
+      rpq_inflight[e] = 1'b0;
+      rpq_op[e] = '{default: '0};
+      rpq_reason[e] = PARK_MSHR;
+      rpq_order[e] = 0;
+    end
+  endfunction
+
   function automatic outcome_t ref_step(op_t op);
     outcome_t out;
     env_update_t upd;
@@ -424,6 +564,10 @@ module tb_atc_tagpipe #(
 
     case (op.op)
       OP_READ, OP_WRITE: begin
+        bit line_wait;
+        bit copy_src;
+        bit limit;
+        int wbb_new;
         hit_way = -1;
         for (int w = 0; w < WAYS; w++) begin
           if (ref_valid[set][w] && ref_tag[set][w] == tag) hit_way = w;
@@ -432,12 +576,22 @@ module tb_atc_tagpipe #(
         for (int m = 0; m < MSHRS; m++) begin
           if (mshr_in_cam[m] && mshr_line[m] == op.laddr) mshr_hit = m;
         end
-        wbb_hit = 1'b0;
-        for (int e = 0; e < WBB_ENTRIES; e++) begin
-          if (wbb_busy[e] && wbb_line[e] == op.laddr) wbb_hit = 1'b1;
-        end
+        wbb_new = newest_wbb(op.laddr);
         elig = class_mask[op.cls] & ~ref_pending(set);
         for (int w = 0; w < WAYS; w++) work[w] = ref_state[set][w];
+
+        // Requests parked before this one on its line, and older misses of
+        // its class that wait for the same resource
+        line_wait = 1'b0;
+        for (int e = 0; e < REPLAY_ENTRIES; e++) begin
+          if (rpq_ahead(e, op) && rpq_op[e].laddr == op.laddr) begin
+            line_wait = 1'b1;
+            out.park_line[e] = 1'b1;
+          end
+        end
+        if (mshr_ok && rpq_waits(op, PARK_MSHR)) mshr_blocked++;
+        mshr_ok  = mshr_ok && !rpq_waits(op, PARK_MSHR);
+        wbb_ok   = wbb_ok && !rpq_waits(op, PARK_WBB_CAP);
 
         // PDP draws on every completed lookup and ages before the lookup acts
         pdp_ages = 1'b0;
@@ -450,7 +604,10 @@ module tb_atc_tagpipe #(
           end
         end
 
-        if (hit_way >= 0) begin
+        if (line_wait) begin
+          out.kind   = KIND_RETURN;
+          out.reason = PARK_LINE;
+        end else if (hit_way >= 0) begin
           out.kind = KIND_HIT;
           out.way  = hit_way[WAY_W-1:0];
           if (op.op == OP_WRITE) ref_dirty[set][hit_way] = 1'b1;
@@ -459,6 +616,8 @@ module tb_atc_tagpipe #(
         end else if (mshr_hit >= 0) begin
           if (mshr_bypass[mshr_hit] && op.op == OP_WRITE) begin
             out.kind = KIND_RETURN;
+            out.reason = PARK_BYPASS_WRITE;
+            out.park_arg = mshr_hit[MSHR_W-1:0];
           end else begin
             out.kind = KIND_MERGE;
             out.mshr = mshr_hit[MSHR_W-1:0];
@@ -471,14 +630,20 @@ module tb_atc_tagpipe #(
               upd.merge_idx = mshr_hit[MSHR_W-1:0];
             end
           end
-        end else if (wbb_hit) begin
+        end else if (wbb_new >= 0 && !wbb_full[wbb_new]) begin
           out.kind = KIND_RETURN;
+          out.reason = PARK_WBB_PARTIAL;
+          out.park_arg = MSHR_W'(wbb_new);
         end else begin
-          victim = (elig == '0) ? -1 : ref_victim(set, elig, by_policy, aged_by);
+          // A whole line in the buffer is copied into the MSHR of a read or
+          // a partial write, and is replaced by a full write
+          copy_src = wbb_new >= 0;
+          victim   = (elig == '0) ? -1 : ref_victim(set, elig, by_policy, aged_by);
           if (victim < 0) begin
             if (op.op == OP_READ && mshr_ok) begin
               out.kind = KIND_BYPASS;
               out.mshr = mshr_free_idx;
+              out.copy = copy_src;
               upd.mshr_alloc = 1'b1;
               upd.mshr_alloc_bypass = 1'b1;
               upd.mshr_idx = mshr_free_idx;
@@ -489,8 +654,10 @@ module tb_atc_tagpipe #(
               upd.wbb_alloc = 1'b1;
               upd.wbb_idx = wbb_free_idx;
               upd.wbb_line = op.laddr;
+              upd.wbb_full = 1'b0;
             end else begin
-              out.kind = KIND_RETURN;
+              out.kind   = KIND_RETURN;
+              out.reason = (op.op == OP_READ) ? PARK_MSHR : PARK_WBB_CAP;
             end
             if (out.kind == KIND_BYPASS && elig != '0) protected_bypasses++;
           end else begin
@@ -498,11 +665,15 @@ module tb_atc_tagpipe #(
             if (op.op == OP_WRITE && op.full) begin
               take = !victim_dirty || wbb_ok;
               out.kind = take ? KIND_FULL_WRITE : KIND_RETURN;
+              out.reason = PARK_WBB_CAP;
             end else begin
               take = mshr_ok && (!victim_dirty || wbb_ok);
               out.kind = take ? KIND_ALLOC : KIND_RETURN;
+              out.reason = mshr_ok ? PARK_WBB_CAP : PARK_MSHR;
+              out.copy = take && copy_src;
             end
             if (take) begin
+              out.reason = PARK_MSHR;
               out.way = victim[WAY_W-1:0];
               out.evict = ref_valid[set][victim];
               out.evict_dirty = victim_dirty;
@@ -512,6 +683,7 @@ module tb_atc_tagpipe #(
                 upd.wbb_alloc = 1'b1;
                 upd.wbb_idx   = wbb_free_idx;
                 upd.wbb_line  = out.evict_laddr;
+                upd.wbb_full  = 1'b1;
               end
               if (by_policy) policy_victims++;
               if (aged_by > 0) aged_victims++;
@@ -545,9 +717,14 @@ module tb_atc_tagpipe #(
             end
           end
         end
+        if (out.copy) begin
+          out.copy_idx = WBB_W'(wbb_new);
+          copies++;
+        end
 
         // A completed lookup keeps its state, its draw and its PSEL step
         if (out.kind != KIND_RETURN) begin
+          out.reason = PARK_MSHR;
           for (int w = 0; w < WAYS; w++) ref_state[set][w] = work[w];
           if (policy == POLICY_PDP) begin
             out.draw = 1'b1;
@@ -563,6 +740,18 @@ module tb_atc_tagpipe #(
             if (brrip_leader(set) && psel[cls] > 0) psel[cls]--;
           end
         end
+
+        // A replay keeps its entry when it waits again. A new request takes
+        // the free entry, under the limit part for a limit of its class.
+        limit = out.reason == PARK_MSHR || out.reason == PARK_WBB_CAP;
+        if (out.kind == KIND_RETURN) begin
+          out.park = op.replay || (rpq_free_valid && (!limit || rpq_limit_room));
+        end
+        if (!out.park) begin
+          out.park_arg  = '0;
+          out.park_line = '0;
+        end
+        rpq_update(op, out);
       end
 
       OP_INSTALL: begin
@@ -615,7 +804,7 @@ module tb_atc_tagpipe #(
         end
         present = way >= 0 && ref_valid[set][way];
         write_back = mop[0] && present && ref_dirty[set][way];
-        if (pending || (write_back && !wbb_ok)) begin
+        if (pending || (write_back && !(wbb_free_valid && wbb_maint_ok))) begin
           out.kind = KIND_RETURN;
           maint_returns++;
         end else begin
@@ -631,6 +820,7 @@ module tb_atc_tagpipe #(
             upd.wbb_alloc = 1'b1;
             upd.wbb_idx = wbb_free_idx;
             upd.wbb_line = out.evict_laddr;
+            upd.wbb_full = 1'b1;
             ref_dirty[set][way] = 1'b0;
             maint_cleans++;
           end
@@ -681,6 +871,8 @@ module tb_atc_tagpipe #(
       end
       wbb_busy[upd.wbb_idx]  = 1'b1;
       wbb_line[upd.wbb_idx]  = upd.wbb_line;
+      wbb_full[upd.wbb_idx]  = upd.wbb_full;
+      wbb_age[upd.wbb_idx]   = wbb_seq++;
       wbb_timer[upd.wbb_idx] = $urandom_range(30, 3);
     end
   endfunction
@@ -702,8 +894,11 @@ module tb_atc_tagpipe #(
       wbb_busy[e]  = 1'b0;
       wbb_line[e]  = '0;
       wbb_timer[e] = 0;
+      wbb_full[e]  = 1'b0;
+      wbb_age[e]   = 0;
     end
     pending_update = '{default: '0};
+    rpq_clear();
   endfunction
 
   // Timers run once a cycle. A write-back entry never retires while the
@@ -748,13 +943,30 @@ module tb_atc_tagpipe #(
     wbb_lk_hit  = 1'b0;
     wbb_lk_idx  = '0;
     wbb_lk_full = 1'b0;
-    for (int e = 0; e < WBB_ENTRIES; e++) begin
-      if (wbb_busy[e] && wbb_line[e] == s2_lk_laddr) begin
-        wbb_lk_hit  = 1'b1;
-        wbb_lk_idx  = e[WBB_W-1:0];
-        wbb_lk_full = 1'b1;
+    if (newest_wbb(s2_lk_laddr) >= 0) begin
+      wbb_lk_hit  = 1'b1;
+      wbb_lk_idx  = WBB_W'(newest_wbb(s2_lk_laddr));
+      wbb_lk_full = wbb_full[newest_wbb(s2_lk_laddr)];
+    end
+
+    // Replay queue: line search for the operation in S2, room and older
+    // misses for the one in S3
+    for (int e = 0; e < REPLAY_ENTRIES; e++) begin
+      rpq_lk_match[e] = pipe_s2.valid && rpq_ahead(e, pipe_s2) && rpq_op[e].laddr == s2_lk_laddr;
+    end
+    rpq_free_valid = 1'b0;
+    rpq_free_idx   = '0;
+    for (int e = REPLAY_ENTRIES - 1; e >= 0; e--) begin
+      if (!rpq_valid[e]) begin
+        rpq_free_valid = 1'b1;
+        rpq_free_idx   = RPQ_W'(e);
       end
     end
+    rpq_limit_room = rpq_limit_entries() < RPQ_LIMIT_ENTRIES;
+    if (!steady_env && $urandom_range(19) == 0) rpq_free_valid = 1'b0;
+    if (!steady_env && $urandom_range(9) == 0) rpq_limit_room = 1'b0;
+    rpq_mshr_block = pipe_s3.valid && rpq_waits(pipe_s3, PARK_MSHR);
+    rpq_wbb_block = pipe_s3.valid && rpq_waits(pipe_s3, PARK_WBB_CAP);
 
     mshr_free_valid = 1'b0;
     mshr_free_idx = '0;
@@ -788,6 +1000,7 @@ module tb_atc_tagpipe #(
       mshr_alloc_ok[c] = steady_env || ($urandom_range(9) != 0);
       wbb_alloc_ok[c]  = steady_env || ($urandom_range(9) != 0);
     end
+    wbb_maint_ok = steady_env || ($urandom_range(9) != 0);
 
     // The lookup index is combinational from iss_idx, which was just driven
     inst_lk_laddr  = mshr_line[iss_idx[MSHR_W-1:0]];
@@ -869,6 +1082,31 @@ module tb_atc_tagpipe #(
     op = '{default: '0};
     if ($urandom_range(99) < 12) return op;
 
+    // Replay of a parked request, mostly the first one parked on its line
+    if ($urandom_range(99) < 15) begin
+      int slots  [$];
+      bit behind;
+      for (int e = 0; e < REPLAY_ENTRIES; e++) begin
+        if (rpq_valid[e] && !rpq_inflight[e]) begin
+          behind = 1'b0;
+          for (int f = 0; f < REPLAY_ENTRIES; f++) begin
+            if (rpq_valid[f] && rpq_order[f] < rpq_order[e] && rpq_op[f].laddr == rpq_op[e].laddr) begin
+              behind = 1'b1;
+            end
+          end
+          if (!behind || $urandom_range(9) == 0) slots.push_back(e);
+        end
+      end
+      if (slots.size() > 0) begin
+        slot = slots[$urandom_range(slots.size()-1)];
+        rpq_inflight[slot] = 1'b1;
+        op = rpq_op[slot];
+        op.replay = 1'b1;
+        op.rpq_idx = RPQ_W'(slot);
+        return op;
+      end
+    end
+
     // Lookup of the line that was installed one cycle earlier
     if (last_issued.valid && last_issued.op == OP_INSTALL && $urandom_range(99) < 60) begin
       return make_lookup(last_issued.laddr);
@@ -903,6 +1141,15 @@ module tb_atc_tagpipe #(
     if (last_issued.valid && last_issued.op != OP_INIT && $urandom_range(99) < 10) begin
       return make_lookup(last_issued.laddr);
     end
+
+    // A line whose newest buffer entry holds only a bypassed write
+    if ($urandom_range(99) < 5) begin
+      for (int e = 0; e < WBB_ENTRIES; e++) begin
+        if (wbb_busy[e] && !wbb_full[e] && newest_wbb(wbb_line[e]) == e) begin
+          return make_lookup(wbb_line[e]);
+        end
+      end
+    end
     slot = $urandom_range(POOL_SETS - 1);
     return make_lookup(pool_line(slot, $urandom_range(POOL_TAGS - 1)));
   endfunction
@@ -914,6 +1161,8 @@ module tb_atc_tagpipe #(
     iss_laddr = (op.valid && op.op != OP_INSTALL) ? op.laddr : '0;
     iss_idx = op.valid ? op.idx : '0;
     iss_full = op.valid && op.full;
+    iss_replay = op.valid && op.replay;
+    iss_rpq_idx = (op.valid && op.replay) ? op.rpq_idx : '0;
   endtask
 
   // Checks in S3
@@ -962,7 +1211,10 @@ module tb_atc_tagpipe #(
     if (s3_kind !== exp.kind || s3_way !== exp.way || s3_mshr !== exp.mshr ||
         s3_evict !== exp.evict || s3_evict_dirty !== exp.evict_dirty ||
         s3_evict_laddr !== exp.evict_laddr || s3_wbb_idx !== exp.wbb_idx ||
-        s3_draw !== exp.draw) begin
+        s3_draw !== exp.draw || s3_park !== exp.park || s3_park_arg !== exp.park_arg ||
+        s3_park_line !== exp.park_line || s3_copy !== exp.copy || s3_copy_idx !== exp.copy_idx ||
+        s3_park_reason !== ((exp.kind == KIND_RETURN && pipe_s3.op != OP_MAINT) ? exp.reason : '0) ||
+        s3_replay !== pipe_s3.replay || s3_rpq_idx !== (pipe_s3.replay ? pipe_s3.rpq_idx : '0)) begin
       $display(
           "op %0d cls %0d line %h: got kind %0d way %0d mshr %0d evict %0b/%0b %h wbb %0d draw %0b",
           pipe_s3.op, pipe_s3.cls, pipe_s3.laddr, s3_kind, s3_way, s3_mshr, s3_evict,
@@ -970,6 +1222,10 @@ module tb_atc_tagpipe #(
       $display("  expected kind %0d way %0d mshr %0d evict %0b/%0b %h wbb %0d draw %0b", exp.kind,
                exp.way, exp.mshr, exp.evict, exp.evict_dirty, exp.evict_laddr, exp.wbb_idx,
                exp.draw);
+      $display(
+          "  park %0b/%0b reason %0d/%0d arg %0d/%0d line %b/%b copy %0b/%0b %0d/%0d replay %0b",
+          s3_park, exp.park, s3_park_reason, exp.reason, s3_park_arg, exp.park_arg, s3_park_line,
+          exp.park_line, s3_copy, exp.copy, s3_copy_idx, exp.copy_idx, pipe_s3.replay);
       $error("S3 outcome differs from the reference");
       errors++;
     end
@@ -989,6 +1245,13 @@ module tb_atc_tagpipe #(
     end
     if (pipe_s2.valid && s2_lk_laddr !== pipe_s2.laddr) begin
       $error("s2_lk_laddr %h, expected %h", s2_lk_laddr, pipe_s2.laddr);
+      errors++;
+    end
+    if (s2_tag_hit !== (pipe_s2.valid && way_holding(
+            pipe_s2.laddr
+        ) >= 0) || s2_lk_replay !== (pipe_s2.valid && pipe_s2.replay) ||
+            (pipe_s2.valid && pipe_s2.replay && s2_lk_rpq_idx !== pipe_s2.rpq_idx)) begin
+      $error("S2 tag hit %0b or replay %0b/%0d wrong", s2_tag_hit, s2_lk_replay, s2_lk_rpq_idx);
       errors++;
     end
     if (pipe_idle !== !(pipe_s1.valid || pipe_s2.valid || pipe_s3.valid)) begin
@@ -1044,6 +1307,8 @@ module tb_atc_tagpipe #(
     op.laddr = laddr;
     op.idx = '0;
     op.full = full;
+    op.replay = 1'b0;
+    op.rpq_idx = '0;
     return op;
   endfunction
 
@@ -1056,6 +1321,15 @@ module tb_atc_tagpipe #(
     $error("line %h is in no way", laddr);
     errors++;
     return '0;
+  endfunction
+
+  function automatic int way_holding(logic [LADDR_W-1:0] laddr);
+    int set;
+    set = int'(laddr[SET_W-1:0]);
+    for (int w = 0; w < WAYS; w++) begin
+      if (ref_valid[set][w] && ref_tag[set][w] == laddr[LADDR_W-1:SET_W]) return w;
+    end
+    return -1;
   endfunction
 
   function automatic int mshr_of(logic [LADDR_W-1:0] laddr);
@@ -1148,7 +1422,16 @@ module tb_atc_tagpipe #(
     plan(OP_READ, 4'd0, 2, 1'b0, KIND_HIT);
     plan(OP_WRITE, 4'd0, WAYS + 1, 1'b1, KIND_FULL_WRITE);
     plan(OP_READ, 4'd1, WAYS + 2, 1'b0, KIND_ALLOC);
-    plan(OP_READ, 4'd0, 3, 1'b0, KIND_RETURN);
+    plan(OP_READ, 4'd0, 3, 1'b0, KIND_ALLOC);
+    plan_idle(3);
+    run_plan();
+
+    // A bypassed write leaves a partial buffer entry. A read of its line in
+    // the next cycle parks on it, and a second read right behind parks
+    // behind the first.
+    plan(OP_WRITE, 4'd4, WAYS + 5, 1'b0, KIND_BYPASS);
+    plan(OP_READ, 4'd0, WAYS + 5, 1'b0, KIND_RETURN);
+    plan(OP_READ, 4'd1, WAYS + 5, 1'b0, KIND_RETURN);
     plan_idle(3);
     run_plan();
 
@@ -1160,7 +1443,7 @@ module tb_atc_tagpipe #(
     plan(OP_READ, 4'd0, WAYS + 3, 1'b0, KIND_HIT);
     plan(OP_WRITE, 4'd0, WAYS + 3, 1'b0, KIND_HIT);
     plan_maint_setway(WAYS + 3, 2'd3, KIND_OTHER);
-    plan(OP_READ, 4'd0, WAYS + 3, 1'b0, KIND_RETURN);
+    plan(OP_READ, 4'd0, WAYS + 3, 1'b0, KIND_ALLOC);
     plan(OP_WRITE, 4'd0, WAYS + 4, 1'b1, KIND_FULL_WRITE);
     plan_maint_range(WAYS + 4, 2'd2, KIND_OTHER);
     plan(OP_READ, 4'd0, WAYS + 4, 1'b0, KIND_ALLOC);
@@ -1320,6 +1603,12 @@ module tb_atc_tagpipe #(
     maint_setway = 0;
     maint_returns = 0;
     maint_absent = 0;
+    foreach (park_count[k]) park_count[k] = 0;
+    class_returns = 0;
+    replays_done = 0;
+    replays_parked = 0;
+    copies = 0;
+    mshr_blocked = 0;
   endfunction
 
   function automatic string policy_name(int code);
@@ -1356,6 +1645,16 @@ module tb_atc_tagpipe #(
     require("maintenance by set and way", maint_setway, 100);
     require("maintenance returns", maint_returns, 10);
     require("maintenance on absent lines", maint_absent, 50);
+    require("parks for an MSHR", park_count[PARK_MSHR], 50);
+    require("parks on a partial buffer entry", park_count[PARK_WBB_PARTIAL], 20);
+    require("parks of writes on a bypass MSHR", park_count[PARK_BYPASS_WRITE], 5);
+    require("parks for a buffer entry", park_count[PARK_WBB_CAP], 50);
+    require("parks behind the line", park_count[PARK_LINE], 50);
+    require("returns to the class queue", class_returns, 20);
+    require("replays that complete", replays_done, 100);
+    require("replays that park again", replays_parked, 50);
+    require("copies from the buffer", copies, 20);
+    require("misses held for an older miss", mshr_blocked, 5);
     case (policy)
       POLICY_LRU, POLICY_SRRIP: begin
       end
@@ -1386,6 +1685,7 @@ module tb_atc_tagpipe #(
   // traffic with a reset half way
   task automatic run_policy(int code);
     drain();
+    rpq_clear();
     policy = code;
     cfg_policy = code[POLICY_W-1:0];
     epsilon = $urandom_range(3);
