@@ -23,15 +23,18 @@ module atc_replay_chk #(
     input logic [ 2:0] rpq_grant_slot,
     input logic [15:0] rpq_offer,
     input logic [47:0] rpq_offer_slot,
+    input logic [15:0] wbb_valid,
     // Internal
     input logic [ 7:0] valid_reg,
     input logic [ 7:0] inflight_reg,
     input logic [ 7:0] write_reg,
-    input logic [ 3:0] cls_reg      [8],
-    input logic [ 5:0] idx_reg      [8],
-    input logic [38:0] laddr_reg    [8],
-    input logic [ 2:0] reason_reg   [8],
-    input logic [ 7:0] older_reg    [8],
+    input logic [ 3:0] cls_reg        [8],
+    input logic [ 5:0] idx_reg        [8],
+    input logic [38:0] laddr_reg      [8],
+    input logic [ 2:0] reason_reg     [8],
+    input logic [ 7:0] older_reg      [8],
+    input logic [ 7:0] woken_reg,
+    input logic [ 4:0] arg_reg        [8],
     input logic [ 7:0] ready,
     input logic [ 3:0] limit_count
 );
@@ -148,19 +151,22 @@ module atc_replay_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) entries_distinct());
 
   a_new_park_not_parked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      parks && !s3_replay |-> !tracker_parked(s3_op == OP_WRITE, s3_idx));
+  assert property (@(posedge clk) disable iff (!rst_n) parks && !s3_replay |-> !tracker_parked(
+      s3_op == OP_WRITE, s3_idx
+  ));
 
   // Line order. A new lookup completes only when no request waits for its
   // line, and a replay leaves only when no older one does. A replay never
   // finds an older request of its line, because it woke after they left.
   a_line_order_new :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      completes_new |-> !line_parked(s3_laddr, 8'hff));
+  assert property (@(posedge clk) disable iff (!rst_n) completes_new |-> !line_parked(
+      s3_laddr, 8'hff
+  ));
 
   a_line_order_replay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      leaves |-> !line_parked(s3_laddr, older_reg[s3_rpq_idx]));
+  assert property (@(posedge clk) disable iff (!rst_n) leaves |-> !line_parked(
+      s3_laddr, older_reg[s3_rpq_idx]
+  ));
 
   a_replay_not_behind_line :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,8 +174,23 @@ module atc_replay_chk #(
 
   // A freed MSHR goes to the oldest waiting miss of the class
   a_mshr_oldest_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      takes_mshr |-> !older_mshr_wait(s3_cls, s3_older));
+  assert property (@(posedge clk) disable iff (!rst_n) takes_mshr |-> !older_mshr_wait(
+      s3_cls, s3_older
+  ));
+
+  // Event wake-ups are never lost: a buffer entry that was free in any cycle
+  // after the park, or the install of the MSHR, wakes the entry
+  for (genvar g = 0; g < REPLAY_ENTRIES; g++) begin : g_events
+    a_partial_wakes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_reg[g] && reason_reg[g] == PARK_WBB_PARTIAL && !wbb_valid[arg_reg[g][3:0]] &&
+            !(parks && s3_replay && s3_rpq_idx == g) |=> woken_reg[g]);
+
+    a_bypass_write_wakes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_reg[g] && reason_reg[g] == PARK_BYPASS_WRITE && s3_valid &&
+            s3_kind == KIND_INSTALL && s3_idx[4:0] == arg_reg[g] |=> woken_reg[g]);
+  end
 
   // Progress: a ready entry is granted within the bound
   int unsigned ready_cycles[REPLAY_ENTRIES];
