@@ -60,13 +60,11 @@ and is not part of CI yet.
 Features not built yet
 ----------------------
 
-* Replay queue: a request that cannot proceed is returned to the head of its
-  class, and its class is held until an MSHR or write-back buffer entry
-  frees (or one freed in the two cycles before the return). The
-  eight-entry replay queue with per-reason wake-up is not built, so a held
-  class may retry and return again, which costs pipeline slots.
-* A lookup that finds its line in the write-back buffer waits for the
-  buffer entry's B instead of being filled by copying the entry.
+* Copies from the write-back buffer: the tag pipeline takes the copy
+  decision, but the top level still builds it with ``WBB_COPY`` 0 until the
+  buffer's copy path is connected, so a lookup that finds its line in the
+  buffer parks until the newest entry of the line has its B. The copy
+  decision is checked only by the tag pipeline testbench so far.
 * Per-class read and write tracker reserves and per-class credits at the
   port (second review, case 5). A class with many misses queued can hold
   most of the 64 read trackers, and other classes then wait at ARREADY.
@@ -82,6 +80,13 @@ Weaknesses
 * The synthesis estimate of the full slice meets 2.78 ns with 57 ps to
   spare (``make synth``); before repair of wide nets the worst slack is
   -391 ps, so layout may find violations.
+* A replay that needs a limit park while the limit part of the replay queue
+  is full keeps its entry, uncounted in the limit part, instead of going
+  back to its class queue, so that the requests parked behind it on its line
+  keep their order. Up to eight entries can then wait on class limits.
+* The tag pipeline testbench models the replay queue at the level of parks,
+  replays and leaves. Wake-ups, the arbiter's replay turn and the class
+  release are checked only by the bound assertions in top-level tests.
 * A clean-only maintenance command takes write-back buffer entries charged
   to class 0, so a large clean can make class 0's own dirty evictions wait.
 * The learning unit's histogram walk was exercised with walks of up to about

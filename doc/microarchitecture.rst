@@ -50,8 +50,8 @@ Cycle    Work
 A        Arbiter picks one operation, registered into ``iss_*``
 S1       Tag and state RAM read address is ``iss_laddr``'s set
 S2       RAM rows out, forwarded from the write in flight, tags
-         compared, MSHR and write-back buffer CAMs searched,
-         write data buffer read address presented
+         compared, MSHR and write-back buffer CAMs and the replay
+         queue searched, write data buffer read address presented
 S3       Decision, corrected for the operation one ahead, RAM rows
          written, S3 bus valid, write data buffer data valid
 D1       Data bank read (set, way) and queued-write forwarding
@@ -98,8 +98,9 @@ Signal                 Meaning
                        ``KIND_BYPASS``: no eligible way. A read allocates bypass
                        MSHR ``s3_mshr``. A write takes write-back buffer entry
                        ``s3_wbb_idx`` with its strobes.
-                       ``KIND_RETURN``: nothing changed; the front end puts the
-                       request back at the head of its class and holds the class.
+                       ``KIND_RETURN``: nothing changed. With ``s3_park`` the
+                       request waits in the replay queue, otherwise it goes
+                       back to the head of its class queue.
                        ``KIND_INSTALL``: install of MSHR ``s3_idx`` in ``s3_way``
                        (no way for a bypass MSHR). The entry leaves the CAM.
                        ``KIND_OTHER``: maintenance and init rows.
@@ -115,13 +116,55 @@ Signal                 Meaning
                        install. A non-OKAY install writes no tag.
 ``s3_inst_dirty``      From the MSHR file: the entry holds merged write bytes
 ``s3_inst_data``       From the MSHR file: the complete line of the install
+``s3_park``            With ``KIND_RETURN``: the request waits in the replay
+                       queue
+``s3_park_reason``     Why a read or write did not complete (``PARK_*``), also
+                       when it went back to its class queue
+``s3_park_arg``        The buffer entry of ``PARK_WBB_PARTIAL`` or the MSHR of
+                       ``PARK_BYPASS_WRITE``
+``s3_park_line``       With ``PARK_LINE``: the replay entries it waits behind
+``s3_replay``          The operation was issued from replay entry
+                       ``s3_rpq_idx``
+``s3_copy``            With an MSHR allocation (``KIND_ALLOC`` or a read's
+                       ``KIND_BYPASS``): the MSHR is filled from write-back
+                       buffer entry ``s3_copy_idx``
 =====================  =========================================================
 
-A request returns (``KIND_RETURN``) when it needs an MSHR and its class may
-not allocate one (``mshr_free_valid`` low or ``mshr_alloc_ok[cls]`` low),
-when its line matches a write-back buffer entry, when a dirty victim or a
-bypassed write needs a write-back buffer entry and none is free for its class,
-or when a write misses on a line held by a bypass MSHR.
+S3 decision
+-----------
+
+A read or write that cannot complete parks in the replay queue. The checks
+below are taken in this order, and the first that applies decides.
+
+=========================  ====================================================
+Condition                  Outcome
+=========================  ====================================================
+An older replay entry      ``PARK_LINE``. A new request waits behind every
+holds the line             parked request of its line, a replay only behind
+                           those parked before it.
+The line hits a valid way  Hit
+The line is in an MSHR     Merge. A write that meets a bypass MSHR parks with
+                           ``PARK_BYPASS_WRITE``.
+The newest buffer entry    ``PARK_WBB_PARTIAL``
+of the line is partial
+No MSHR for the class      ``PARK_MSHR``. This includes a free MSHR while an
+                           older parked miss of the class waits for one.
+No buffer entry for a      ``PARK_WBB_CAP``, with the same rule for an older
+dirty victim or a          parked request of the class
+bypassed write
+Otherwise                  Allocate, full write or bypass. A read or a partial
+                           write whose newest buffer entry is whole allocates
+                           with ``s3_copy``.
+=========================  ====================================================
+
+A full-line write that misses never waits for the MSHR rule, since it takes
+no MSHR, and a write that bypasses takes a new buffer entry even when its line
+has one. A replay always keeps its entry. A new request parks only when a
+replay entry is free and, for ``PARK_MSHR`` and ``PARK_WBB_CAP``, the limit
+part has room. Otherwise it goes back to its class queue.
+
+Replacement state, counters and draws change only when a lookup completes, so
+a request that parks any number of times is counted once.
 
 Hazard rules
 ------------
@@ -132,6 +175,14 @@ Hazard rules
 * Tag and state rows are forwarded into S2 from the row written in the
   previous cycle, and S3 corrects for the row written by the operation one
   ahead, so back-to-back operations on one set see each other.
+* The write-back buffer answer read in S2 misses an entry that the operation
+  in S3 creates. S3 takes that entry as the newest of the line: a dirty victim
+  or a cleaned line whose way the lookup hit in S2 is whole, and a bypassed
+  write to the same line is partial.
+* The replay queue search in S2 misses the park or the leave of the operation
+  in S3. S3 adds the entry that the operation one ahead parked anew on the
+  same line (for a new request only, because it is younger than any replay)
+  and removes the entry that the operation one ahead let go.
 * MSHR entries enter and leave the CAM only in S3 (allocation and install).
   Every MSHR, also a bypass MSHR or one whose fill failed, is retired by its
   install operation. It stays allocated, and counted against its class, until
@@ -142,8 +193,71 @@ Hazard rules
   its set and way.
 * A write is not issued while an older write with the same ID to the same
   line has not passed S3 without returning.
-* Installs are never held by a class hold. Maintenance and init requests come
-  from ``maint_req_*``. During the init sweep nothing else is issued.
+* Installs and replays are never held by a class hold. Maintenance and init
+  requests come from ``maint_req_*``. During the init sweep nothing else is
+  issued.
+
+Replay queue
+------------
+
+``atc_replay`` holds up to eight parked reads and writes. An entry keeps its
+tracker index, class, line, reason and the argument of the reason, and a
+matrix records which entries parked before it, which of those have its class,
+and which of those it waits behind on its line. An entry keeps its slot and
+its age until a replay of it passes S3 without parking again. A replay that
+parks again may change its reason.
+
+Wake-ups are levels checked every cycle where the reason allows it, so a
+release in the same cycle as a park is never lost.
+
+======================  =======================================================
+Reason                  The entry is ready when
+======================  =======================================================
+``PARK_MSHR``           ``mshr_free_valid`` and ``mshr_alloc_ok[cls]``, and no
+                        older entry of its class waits for an MSHR
+``PARK_WBB_CAP``        ``wbb_free_valid`` and ``wbb_alloc_ok[cls]``, and no older
+                        entry of its class waits for a buffer entry
+``PARK_WBB_PARTIAL``    the ``wbb_valid`` bit of its buffer entry has been low
+                        in some cycle since the park
+``PARK_BYPASS_WRITE``   the install of its MSHR has passed S3
+``PARK_LINE``           every entry it waits behind has left
+``PARK_ROOM``           the limit part is below four entries
+======================  =======================================================
+
+The two event reasons are kept in a sticky bit. A buffer entry cannot be taken
+again in the cycle of the park (S3 serves only the park), and its valid bit is
+sampled from that cycle on, so the drop of the bit is always seen.
+
+Every class offers the arbiter its oldest ready entry, from registers. The
+arbiter grants one in the class turn, after the class's install and before
+its returned or new requests. The entry is marked in flight, and the class's
+offer is dropped for one cycle because it was built before the grant. A grant
+reaches S3 three cycles later with ``s3_replay``.
+
+Entries parked with ``PARK_MSHR`` or ``PARK_WBB_CAP`` form the limit part,
+which holds at most four entries. A new request that needs a limit park while
+the limit part is full, or any park while all eight entries are taken, goes
+back to its class queue. We keep the reason of that return per class and
+release the class with ``rpq_release`` as a level:
+
+* ``PARK_MSHR``: the class may allocate a free MSHR and has no entry waiting
+  for one, or the limit part and the queue have room.
+* ``PARK_WBB_CAP``: the same with the buffer.
+* Any other reason: an entry is free.
+
+A replay may find its class at a limit while the limit part is full, for
+example a read that waited behind its line and now needs an MSHR. Going back
+to the class queue would let the requests parked behind it on its line pass
+it, so it keeps its entry with the internal reason ``PARK_ROOM`` and is not
+counted in the limit part. New limit parks wait while such an entry exists.
+
+For example, class 2 runs at its MSHR maximum. Its miss A parks with
+``PARK_MSHR``, a read B of the line of A parks behind it with ``PARK_LINE``,
+and a later hit of class 2 completes at once. When an MSHR of class 2 is
+installed and copied out, A is the oldest entry of its class waiting for an
+MSHR and becomes ready. A new miss of class 2 that reaches S3 first parks
+behind A, because A is older. A allocates and leaves, B becomes ready, and B
+merges into the MSHR of A.
 
 Interfaces
 ----------
@@ -165,8 +279,9 @@ returns it when the operation's array write drains into a bank, or at D4 when
 the operation writes nothing (return, merge, bypass, failed or bypass
 install). ``dwq_drain_req`` asks the arbiter to leave the next slot empty.
 
-``hold_release`` pulses when any MSHR or write-back buffer entry frees. A held
-class retries its returned requests after it.
+``iss_replay``/``iss_rpq_idx`` mark an operation issued from a replay entry.
+It carries the entry's tracker index, and the front end reads its line from
+the tracker as for a new request.
 
 Lookups
 ~~~~~~~
@@ -179,7 +294,15 @@ name an entry that an allocation may take in this cycle, and
 ``mshr_alloc_ok[c]`` says whether class ``c`` may allocate under its quota.
 The write-back buffer answers ``wbb_lk_hit``/``wbb_lk_idx`` (newest entry of
 the line)/``wbb_lk_full``, and offers ``wbb_free_valid``/``wbb_free_idx``
-with ``wbb_alloc_ok[c]`` under the class cap.
+with ``wbb_alloc_ok[c]`` under the class cap, and ``wbb_maint_ok`` for a
+maintenance clean.
+
+The replay queue answers the S2 line combinationally with ``rpq_lk_match``,
+the entries on that line parked before the operation (all entries for a new
+request). In S3 it gives ``rpq_free_valid``/``rpq_free_idx``,
+``rpq_limit_room`` and, from ``s3_cls``, ``rpq_mshr_block`` and
+``rpq_wbb_block``: an older entry of the class waits for an MSHR or a buffer
+entry.
 
 Fill and write-back
 ~~~~~~~~~~~~~~~~~~~
@@ -279,4 +402,25 @@ Signal                     From, to         Meaning
 ``wbcp_valid``,            buffer,          the copied line, one cycle, merged
 ``wbcp_mshr``,             MSHR file        under the MSHR's write bytes like
 ``wbcp_data``                               both fill beats with OKAY
+``s3_park_reason``,        tag pipeline,    why a lookup did not complete, the
+``s3_park_arg``,           replay queue     buffer entry or MSHR it waits for,
+``s3_park_line``                            the entries it waits behind
+``iss_replay``,            front end, tag   the issued operation comes from
+``iss_rpq_idx``            pipeline         replay entry ``iss_rpq_idx``
+``s2_lk_replay``,          tag pipeline,    line search of the S2 operation
+``s2_lk_rpq_idx``,         replay queue     and its answer
+``rpq_lk_match``
+``rpq_free_valid``,        replay queue,    room for a new park, and older
+``rpq_free_idx``,          tag pipeline     entries of the S3 class that wait
+``rpq_limit_room``,                         for an MSHR or a buffer entry
+``rpq_mshr_block``,
+``rpq_wbb_block``
+``rpq_offer``,             replay queue,    the oldest ready entry of each
+``rpq_offer_slot``,        front end        class, registered
+``rpq_offer_write``,
+``rpq_entry_idx``
+``rpq_grant_valid``,       front end,       the entry granted in this cycle
+``rpq_grant_slot``         replay queue
+``rpq_release``            replay queue,    a class whose returned requests
+                           front end        may issue again
 =========================  ===============  ===================================
