@@ -61,54 +61,44 @@ module atc_replay_chk #(
                                  (s3_kind == KIND_BYPASS && s3_op == OP_READ));
   assign s3_older = s3_replay ? older_reg[s3_rpq_idx] : 8'hff;
 
-  // Two valid entries never hold the same tracker entry
-  function automatic logic entries_distinct();
+  // Derived state, computed here so that the assertions sample it with the
+  // rest of their operands
+  logic distinct;
+  logic tracker_parked;
+  logic [3:0] limit_entries;
+  logic line_parked;
+  logic line_parked_older;
+  logic older_mshr_wait;
+
+  always_comb begin
+    distinct = 1'b1;
+    tracker_parked = 1'b0;
+    limit_entries = '0;
+    line_parked = 1'b0;
+    line_parked_older = 1'b0;
+    older_mshr_wait = 1'b0;
     for (int i = 0; i < REPLAY_ENTRIES; i++) begin
       for (int j = i + 1; j < REPLAY_ENTRIES; j++) begin
         if (valid_reg[i] && valid_reg[j] && write_reg[i] == write_reg[j] &&
             idx_reg[i] == idx_reg[j]) begin
-          return 1'b0;
+          distinct = 1'b0;
+        end
+      end
+      if (valid_reg[i]) begin
+        if (write_reg[i] == (s3_op == OP_WRITE) && idx_reg[i] == s3_idx) tracker_parked = 1'b1;
+        if (reason_reg[i] == PARK_MSHR || reason_reg[i] == PARK_WBB_CAP) begin
+          limit_entries = limit_entries + 4'd1;
+        end
+        if (laddr_reg[i] == s3_laddr) begin
+          line_parked = 1'b1;
+          if (older_reg[s3_rpq_idx][i]) line_parked_older = 1'b1;
+        end
+        if (s3_older[i] && cls_reg[i] == s3_cls && reason_reg[i] == PARK_MSHR) begin
+          older_mshr_wait = 1'b1;
         end
       end
     end
-    return 1'b1;
-  endfunction
-
-  function automatic logic tracker_parked(input logic write, input logic [5:0] idx);
-    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      if (valid_reg[i] && write_reg[i] == write && idx_reg[i] == idx) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic logic [3:0] limit_entries();
-    logic [3:0] count;
-    count = '0;
-    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      if (valid_reg[i] && (reason_reg[i] == PARK_MSHR || reason_reg[i] == PARK_WBB_CAP)) begin
-        count = count + 4'd1;
-      end
-    end
-    return count;
-  endfunction
-
-  // Valid entries on a line, among those selected
-  function automatic logic line_parked(input logic [38:0] laddr, input logic [7:0] among);
-    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      if (valid_reg[i] && among[i] && laddr_reg[i] == laddr) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // Older entries of a class that wait for an MSHR
-  function automatic logic older_mshr_wait(input logic [3:0] cls, input logic [7:0] among);
-    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      if (valid_reg[i] && among[i] && cls_reg[i] == cls && reason_reg[i] == PARK_MSHR) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
+  end
 
   // Capacity
   a_no_overflow :
@@ -118,7 +108,7 @@ module atc_replay_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) limit_count <= RPQ_LIMIT_ENTRIES);
 
   a_limit_count :
-  assert property (@(posedge clk) disable iff (!rst_n) limit_count == limit_entries());
+  assert property (@(posedge clk) disable iff (!rst_n) limit_count == limit_entries);
 
   // Nothing lost or duplicated. Every grant reaches S3 three cycles later as
   // a replay of the same entry, which is then in flight, and one tracker
@@ -148,25 +138,19 @@ module atc_replay_chk #(
       s3_replay && s3_kind == KIND_RETURN |-> s3_park);
 
   a_entries_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n) entries_distinct());
+  assert property (@(posedge clk) disable iff (!rst_n) distinct);
 
   a_new_park_not_parked :
-  assert property (@(posedge clk) disable iff (!rst_n) parks && !s3_replay |-> !tracker_parked(
-      s3_op == OP_WRITE, s3_idx
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) parks && !s3_replay |-> !tracker_parked);
 
   // Line order. A new lookup completes only when no request waits for its
   // line, and a replay leaves only when no older one does. A replay never
   // finds an older request of its line, because it woke after they left.
   a_line_order_new :
-  assert property (@(posedge clk) disable iff (!rst_n) completes_new |-> !line_parked(
-      s3_laddr, 8'hff
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) completes_new |-> !line_parked);
 
   a_line_order_replay :
-  assert property (@(posedge clk) disable iff (!rst_n) leaves |-> !line_parked(
-      s3_laddr, older_reg[s3_rpq_idx]
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) leaves |-> !line_parked_older);
 
   a_replay_not_behind_line :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -174,9 +158,7 @@ module atc_replay_chk #(
 
   // A freed MSHR goes to the oldest waiting miss of the class
   a_mshr_oldest_first :
-  assert property (@(posedge clk) disable iff (!rst_n) takes_mshr |-> !older_mshr_wait(
-      s3_cls, s3_older
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) takes_mshr |-> !older_mshr_wait);
 
   // Event wake-ups are never lost: a buffer entry that was free in any cycle
   // after the park, or the install of the MSHR, wakes the entry
