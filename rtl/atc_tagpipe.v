@@ -379,7 +379,8 @@ module atc_tagpipe #(
     end
   end
 
-  assign s2_tag_hit = s2_valid_reg & (|s2_hit);
+  // Rows read by the init sweep are not known yet, so only lookups report
+  assign s2_tag_hit = s2_valid_reg & ((s2_op_reg == OP_READ) | (s2_op_reg == OP_WRITE)) & (|s2_hit);
 
   always @* begin
     s3_valid_next = s2_valid_reg;

@@ -1233,6 +1233,7 @@ module tb_atc_tagpipe #(
 
   task automatic check_s2();
     bit expect_read;
+    bit expect_hit;
     expect_read = pipe_s2.valid && pipe_s2.op == OP_WRITE;
     if (wdb_rd_en !== expect_read ||
         (expect_read && wdb_rd_idx !== pipe_s2.idx[WR_TRK_W-1:0])) begin
@@ -1247,10 +1248,10 @@ module tb_atc_tagpipe #(
       $error("s2_lk_laddr %h, expected %h", s2_lk_laddr, pipe_s2.laddr);
       errors++;
     end
-    if (s2_tag_hit !== (pipe_s2.valid && way_holding(
-            pipe_s2.laddr
-        ) >= 0) || s2_lk_replay !== (pipe_s2.valid && pipe_s2.replay) ||
-            (pipe_s2.valid && pipe_s2.replay && s2_lk_rpq_idx !== pipe_s2.rpq_idx)) begin
+    expect_hit = pipe_s2.valid && (pipe_s2.op == OP_READ || pipe_s2.op == OP_WRITE) &&
+        way_holding(pipe_s2.laddr) >= 0;
+    if (s2_tag_hit !== expect_hit || s2_lk_replay !== (pipe_s2.valid && pipe_s2.replay) ||
+        (pipe_s2.valid && pipe_s2.replay && s2_lk_rpq_idx !== pipe_s2.rpq_idx)) begin
       $error("S2 tag hit %0b or replay %0b/%0d wrong", s2_tag_hit, s2_lk_replay, s2_lk_rpq_idx);
       errors++;
     end
