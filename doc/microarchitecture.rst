@@ -385,9 +385,10 @@ Signal                     From, to         Meaning
                            registers        cleared; the port stays closed
 ``wbb_maint_ok``           buffer, tag      a maintenance clean may take an
                            pipeline         entry of the maintenance partition
-``s2_tag_hit``             tag pipeline,    the S2 line hit a valid way (after
-                           buffer           forwarding); only a miss that
-                                            matches a buffer entry holds it
+``s2_tag_hit``             tag pipeline,    the S2 read or write hit a valid way
+                           buffer           (after forwarding); only a miss
+                                            that matches a buffer entry holds
+                                            it
 ``s3_park``                tag pipeline,    with ``KIND_RETURN``: the request
                            all              waits in the replay queue; low
                                             means it went back to its class
