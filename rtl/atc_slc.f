@@ -13,6 +13,7 @@ rtl/atc_repl.v
 rtl/atc_learn_sampler.v
 rtl/atc_learn_hist.v
 rtl/atc_learn.v
+rtl/atc_tag_decide.v
 rtl/atc_tagpipe.v
 rtl/atc_mshr_entry.v
 rtl/atc_mshr.v
@@ -25,4 +26,5 @@ rtl/atc_regs_counters.v
 rtl/atc_regs_quota.v
 rtl/atc_regs.v
 rtl/atc_maint.v
+rtl/atc_replay.v
 rtl/atc_slc.v
