@@ -570,7 +570,9 @@ package atc_tb_room_pkg;
 
       hits_before = env.trace_hit[hitter];
       for (int i = 0; i < reads; i++) begin
-        req = make_read(random_id(), any_offset(lines[$urandom_range(lines.size()-1)]), hitter);
+        // IDs below 128, apart from the streamer's, so no hit waits for a miss in ID order
+        req = make_read(8'($urandom_range(127)), any_offset(lines[$urandom_range(lines.size()-1)]),
+                        hitter);
         env.send(req);
         env.wait_done(req);
         completed_okay(req, "hit beside the misses");
@@ -1025,15 +1027,16 @@ package atc_tb_room_pkg;
         // One miss in the MSHR, four parked at the limit, two more held back
         for (int i = 0; i < 7; i++) begin
           held_lines.push_back(lone_line());
-          held_reqs.push_back(post_read(random_id(), held_lines[i], held));
+          held_reqs.push_back(post_read(8'(128 + $urandom_range(127)), held_lines[i], held));
           env.wait_cycles(3);
         end
         env.wait_cycles(30);
 
         // Hits and misses of another class meanwhile
         foreach (free_lines[i]) begin
-          free_reqs.push_back(post_read(random_id(), free_lines[i], free));
-          free_reqs.push_back(post_read(random_id(), lone_line(), free));
+          // IDs apart from the held class's, so ID order does not tie them
+          free_reqs.push_back(post_read(8'($urandom_range(127)), free_lines[i], free));
+          free_reqs.push_back(post_read(8'($urandom_range(127)), lone_line(), free));
           env.wait_cycles(2);
         end
         wait_all(free_reqs);
