@@ -55,7 +55,9 @@ Plan review
        in PDP mode it never moved.
      - Wrong policy
      - The class LFSR steps on every draw, BRRIP insertion or PDP access.
-     - Learning unit testbench; ``policy_exact.pdp`` (model-exact)
+     - Learning unit testbench; ``policy_exact.pdp`` (model-exact);
+       ``pdp_loop.lines12``, ``.lines24`` and ``.lines40`` (learned PD read
+       through ``PDP_PD`` and every steady-state lookup against the model)
    * - 5
      - Two accesses to one sampled set in consecutive cycles lose a
        read-modify-write, and a neighbour's accesses ended a class's epoch.
@@ -63,7 +65,9 @@ Plan review
      - Sampler and histogram are two-port RAMs with forwarding, epochs are
        per class, the histogram is double-buffered, and a PD applies from
        the end of the following epoch.
-     - Learning unit testbench (back-to-back sampled accesses);
+     - Learning unit testbench (back-to-back sampled accesses); ``pdp_b2b``
+       (at least 500 same-class and two-class pairs of lookups of one
+       sampled set in consecutive cycles, against the model);
        ``isolation.pdp_light``
    * - 6
      - A dirty line with an uncorrectable word is written back with fresh
@@ -223,18 +227,20 @@ again with the requirements by a reviewer who had no part in them.
      - Wrong policy
      - The histories are cleared by their own counter after reset and at
        every state reset, and the ports wait for it.
-     - ``policy_exact.pdp`` in the 128 KiB build from random initial state.
-       A model-exact run right after a switch from LRU to PDP is not in the
-       list yet.
+     - ``policy_exact.pdp`` in the 128 KiB build from random initial state;
+       ``pdp_switch`` (model-exact PDP right after a switch from LRU, with
+       lines of the old mode that would add false reuses); learning unit
+       testbench (reset in the middle of PDP traffic)
    * - 15
      - A class at its cap of 8 and a large clean holding 8 entries fill the
        buffer, and a third class's dirty-victim misses all park.
      - Broken isolation
      - A maintenance partition (``WB_MAINT``) that classes cannot use, and
        ``2 * WB_CAP + WB_MAINT`` above 16 is refused with PSLVERR.
-     - ``regs_limits`` (refused and accepted splits). Streaming dirty
-       evictions of one class beside a full-range clean, with a third
-       class's evictions checked, have no test yet.
+     - ``regs_limits`` (refused and accepted splits); ``maint_partition``
+       (class 0 and another class stream dirty evictions during a range
+       clean and keep at least 7/8 of their rate without it, and the clean
+       completes)
    * - 16
      - Accepting a request only when its own class has room makes ARREADY a
        function of ARUSER in the same cycle.
