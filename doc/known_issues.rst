@@ -141,17 +141,6 @@ and is not part of CI yet.
 Features not built yet
 ----------------------
 
-* Replay queue: a request that cannot proceed is returned to the head of its
-  class, and its class is held until an MSHR or write-back buffer entry
-  frees (or one freed in the two cycles before the return). The
-  eight-entry replay queue with per-reason wake-up is not built, so a held
-  class may retry and return again, which costs pipeline slots.
-* A lookup that finds its line in the write-back buffer waits until the
-  entry leaves instead of being filled by copying it. The MSHR file and the
-  buffer carry out the copy, but the tag pipeline does not raise
-  ``s3_copy`` yet and drives ``s2_tag_hit`` low, so every lookup that
-  matches an entry, hits included, holds it for its two cycles in S2 and
-  S3.
 * Layout (``make pnr``) and the equivalence check of a routed netlist have
   not been run.
 
@@ -169,3 +158,10 @@ Weaknesses
 * The learning unit testbench (``dv/unit/learn/tb_learn.sv``) models the
   16-slot sampler and fails on the four-entry sampler of this RTL at the
   first PDP epoch whose PD differs. It is not part of ``make test``.
+* A replay that needs a limit park while the limit part of the replay queue
+  is full keeps its entry, uncounted in the limit part, instead of going
+  back to its class queue, so that the requests parked behind it on its line
+  keep their order. Up to eight entries can then wait on class limits.
+* The tag pipeline testbench models the replay queue at the level of parks,
+  replays and leaves. Wake-ups, the arbiter's replay turn and the class
+  release are checked only by the bound assertions in top-level tests.
