@@ -34,6 +34,16 @@ UNIT_TEST = {
     "atc_memif.v": "random_multi",
     "atc_resp.v": "random_multi.few_ids",
     "atc_regs.v": "regs",
+    "atc_fe_hold.v": "random_multi.room_ignored",
+    "atc_fe_quota.v": "room_tracker_quota",
+    "atc_regs_quota.v": "regs_limits",
+    "atc_regs_counters.v": "counters_random",
+    "atc_replay.v": "replay_release_park",
+    "atc_tag_decide.v": "lru_exact",
+    "atc_learn_sampler.v": "policy_exact.pdp",
+    "atc_learn_hist.v": "policy_exact.pdp",
+    "atc_learn.v": "policy_exact.pdp",
+    "atc_maint.v": "maint_range",
 }
 
 SKIPPED_FILES = re.compile(r"atc_ram_\w+\.v|atc_slc\.v")

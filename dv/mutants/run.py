@@ -21,6 +21,7 @@ TEST_LIST = os.path.join(ROOT, "dv", "tests", "list.txt")
 KNOWN = os.path.join(ROOT, "doc", "known_issues.rst")
 MAX_WAIVERS = 2
 SETTLED = ("waived", "equivalent")
+RETIRED = ("gone", "not built")
 
 print_lock = threading.Lock()
 
@@ -284,8 +285,11 @@ def main():
     if opts.test and opts.record:
         parser.error("--test results are not recorded")
 
+    # Rows whose line is gone or whose mutant did not build stay in the table
+    # as a record and are not run again
     columns, rows = read_table()
-    chosen = [row for row in rows if not opts.ids or row["id"] in opts.ids]
+    chosen = [row for row in rows if (not opts.ids or row["id"] in opts.ids) and
+              row["state"] not in RETIRED]
     if opts.test:
         other = dict(entry.split("=", 1) if "=" in entry else ("*", entry) for entry in opts.test)
         chosen = [dict(row, test=other.get(row["id"], other.get("*", row["test"])))
@@ -344,10 +348,9 @@ def main():
     kept = []
     for row in rows:
         state, note = results.get(row["id"], (None, None))
-        if state in ("not built", "gone"):
-            say("%s: leaves the table (%s)" % (row["id"], state))
+        if state in RETIRED:
+            say("%s: leaves the runs (%s), record it in the table" % (row["id"], state))
             failed = True
-            continue
         if state in ("survived", "timeout") and row["state"] not in SETTLED:
             say("%s: %s on %s:%s, not waived" % (row["id"], state, row["file"], row["line"]))
             failed = True
