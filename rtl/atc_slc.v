@@ -372,19 +372,11 @@ module atc_slc #(
   wire [   WBB_ENTRIES-1:0] wbb_valid;
   wire [   WBB_ENTRIES-1:0] wbb_unacked;
 
-  // Free pulses of the MSHR file and the buffer. Every wake-up is a level
-  // now, so nothing reads them.
+  // The free pulses of the MSHR file and the buffer have no reader, because
+  // every wake-up is a level
   /* verilator lint_off UNUSEDSIGNAL */
   wire                      unused_free_pulses;
   assign unused_free_pulses = &{1'b0, mshr_freed, wbb_freed};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Defaults of signals whose driving unit does not drive them yet. Each
-  // owner removes its group when it connects the real signal, and the sink
-  // below loses the signals that gain a reader.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_pending_units;
-  assign unused_pending_units = &{1'b0, wbb_valid};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Request front end
@@ -476,8 +468,7 @@ module atc_slc #(
 
   // Tag pipeline with the replacement engine
   atc_tagpipe #(
-      .SET_W   (SET_W),
-      .WBB_COPY(1)
+      .SET_W(SET_W)
   ) u_tag (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -2,10 +2,7 @@
 // request that cannot complete parks in the replay queue with its reason, or
 // goes back to its class queue when it finds no replay entry it may use.
 
-module atc_tag_decide #(
-    // Zero parks every lookup that finds its line in the write-back buffer
-    parameter WBB_COPY = 1
-) (
+module atc_tag_decide (
     input wire [2:0] op,
     input wire       full,
     input wire       replay,
@@ -54,7 +51,7 @@ module atc_tag_decide #(
   always @* begin
     mshr_stall = !mshr_ok || mshr_block;
     wbb_stall = !wbb_ok || wbb_block;
-    wbb_wait = wbb_hit && !(WBB_COPY && wbb_full);
+    wbb_wait = wbb_hit && !wbb_full;
 
     kind = KIND_OTHER;
     copy = 1'b0;

@@ -7,9 +7,7 @@
 // searched by line in S2 like the CAMs.
 
 module atc_tagpipe #(
-    parameter SET_W = 10,
-    // Zero parks every lookup that finds its line in the write-back buffer
-    parameter WBB_COPY = 1
+    parameter SET_W = 10
 ) (
     input wire         clk,
     input wire         rst_n,
@@ -556,9 +554,7 @@ module atc_tagpipe #(
     wbb_ok  = wbb_free_valid & wbb_alloc_ok[s3_cls_reg];
   end
 
-  atc_tag_decide #(
-      .WBB_COPY(WBB_COPY)
-  ) u_decide (
+  atc_tag_decide u_decide (
       .op              (s3_op_reg),
       .full            (s3_full_reg),
       .replay          (s3_replay_reg),
