@@ -68,9 +68,19 @@ if {"rtl" ni $includes} {
   lappend includes rtl
 }
 
+# A unit taken alone as top gets SET_W too, when its module declares it, so
+# that a unit's layout matches the unit inside the slice of that size.
 set rtl_args [list -top $opt(TOP) -define ATC_RAM_MACROS -language 1364-2005]
-if {$opt(TOP) eq "atc_slc"} {
-  lappend rtl_args -parameter SET_W=$opt(SET_W)
+foreach source $sources {
+  if {[file rootname [file tail $source]] ne $opt(TOP)} {
+    continue
+  }
+  set source_file [open $source]
+  set text [read $source_file]
+  close $source_file
+  if {[regexp {parameter\s+SET_W\M} $text]} {
+    lappend rtl_args -parameter SET_W=$opt(SET_W)
+  }
 }
 foreach dir $includes {
   lappend rtl_args -include $dir

@@ -24,3 +24,22 @@ SYNTH_CMD = $(SYNTH_TOOL) tools/synth.tcl RTL_F=$(RTL_F) SDC=syn/atc_slc.sdc \
 SYNTH_RUN = $(SYNTH_CMD) SET_W=10 OUT=$(BUILD)/synth && cat $(BUILD)/synth/summary.rpt
 SYNTH_SMALL_RUN = $(SYNTH_CMD) SET_W=7 OUT=$(BUILD)/synth_small && \
 	cat $(BUILD)/synth_small/summary.rpt
+
+# Layout under OpenROAD-flow-scripts, with the router standing in for
+# openroad. The flow's own synthesis is skipped through SYNTH_NETLIST_FILES.
+ROUTER_EXE ?= $(shell command -v $(ROUTER))
+LAYOUT_THREADS ?= 3
+LAYOUT_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(LAYOUT_THREADS)
+
+# Equivalence of a routed or synthesized netlist with its RTL
+EQUIV_RUN = $(PYTHON) tools/equiv.py --ref-tool $(SYNTH_TOOL) \
+	--equiv-tool $(EQUIV_TOOL) --threads $(LAYOUT_THREADS)
+
+# Gate-level run of the synthesized slice, from X, with the cell models of
+# the platform and our macro models. Timing checks are off because the
+# netlist carries no delays.
+GLS_RUN = $(EVENT_SIM) sim --timescale 1ns/1ps -nospecify \
+	--build-threads $(LAYOUT_THREADS) --threads $(LAYOUT_THREADS) \
+	-Irtl -Idv/model -Idv/tb -GSET_W=$(PNR_SET_W) -f $(GLS_DIR)/files.f \
+	--top tb_slc --seed $(GLS_SEED) +TEST=$(GLS_TEST) +SEED=$(GLS_SEED)
