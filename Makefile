@@ -28,12 +28,12 @@ VL_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) \
 	-Irtl -Idv/model -Idv/tb
 
-.PHONY: all lint test test-verilator test-event elab model synth synth-small clean help
+.PHONY: all lint test test-verilator test-event elab model synth synth-small pnr equiv gls clean help
 
 all: lint test elab
 
 help:
-	@echo "make lint | test | elab | coverage | formal | mutants | model | synth | synth-small | clean"
+	@echo "make lint | test | elab | coverage | formal | mutants | model | synth | synth-small | pnr | equiv | gls | clean"
 
 # Lint every shipped build with Verilator and slang
 lint:
@@ -80,6 +80,76 @@ synth:
 
 synth-small:
 	$(SYNTH_SMALL_RUN)
+
+# Layout, equivalence and gate-level sign-off of the 128 KiB build (outside CI)
+# PNR_TOPS names the blocks to lay out, the slice or its units, each from
+# syn/config.mk and syn/atc_slc.sdc. Each block is synthesized into
+# build/pnr/<top>/synth, laid out in build/pnr/<top> and its routed netlist
+# proved equal to its RTL in build/pnr/<top>/equiv. The gate-level test runs
+# on the synthesized slice in build/gls.
+PNR_SET_W ?= 7
+PNR_TOPS ?= atc_slc
+PNR_DIR := $(BUILD)/pnr
+GLS_DIR := $(BUILD)/gls
+GLS_TEST ?= smoke
+GLS_SEED ?= 1
+RTL_SOURCES := $(shell grep -v '^[-+#]' $(RTL_F) 2>/dev/null) $(wildcard rtl/*.vh)
+CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PRECIOUS: $(PNR_DIR)/%/synth/done
+
+pnr: $(foreach top,$(PNR_TOPS),$(PNR_DIR)/$(top)/signoff.txt $(PNR_DIR)/$(top)/equiv.txt) \
+	$(GLS_DIR)/result.txt
+	@$(PYTHON) syn/pnr_report.py --summary $(filter %/signoff.txt,$^)
+	@cat $(filter %/equiv.txt,$^) $(GLS_DIR)/result.txt
+
+equiv: $(foreach top,$(PNR_TOPS),$(PNR_DIR)/$(top)/equiv.txt)
+
+gls: $(GLS_DIR)/result.txt
+
+$(PNR_DIR)/%/synth/done: $(RTL_SOURCES) syn/atc_slc.sdc tools/synth.tcl
+	@mkdir -p $(@D)
+	$(SYNTH_CMD) THREADS=$(LAYOUT_THREADS) SET_W=$(PNR_SET_W) TOP=$* OUT=$(@D) \
+	  > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+	@touch $@
+
+# A block whose figures miss still gets its signoff.txt, so that the summary
+# lists every block. A missing or unreadable report leaves none.
+$(PNR_DIR)/%/signoff.txt: $(PNR_DIR)/%/synth/done syn/config.mk syn/report.tcl
+	@rm -f $@
+	$(LAYOUT_RUN) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$*/synth/$*.v \
+	  > $(PNR_DIR)/$*/layout.log 2>&1 || { tail -30 $(PNR_DIR)/$*/layout.log; exit 1; }
+	@$(PYTHON) syn/pnr_report.py --top $* --work $(PNR_DIR)/$* > $@.tmp; \
+	  status=$$?; cat $@.tmp; \
+	  if [ $$status -le 1 ]; then mv $@.tmp $@; fi; [ $$status -le 1 ]
+
+$(PNR_DIR)/%/equiv.txt: $(PNR_DIR)/%/signoff.txt
+	@rm -f $@
+	@$(EQUIV_RUN) --top $* --set-w $(PNR_SET_W) \
+	  --netlist $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
+	  --stages $(PNR_DIR)/$*/synth/stages --work $(PNR_DIR)/$*/equiv > $@.tmp; \
+	  status=$$?; cat $@.tmp; \
+	  if [ $$status -eq 0 ]; then mv $@.tmp $@; fi; [ $$status -eq 0 ]
+
+$(GLS_DIR)/result.txt: $(PNR_DIR)/atc_slc/synth/done dv/gls/wrap.py $(shell cat $(TB_F)) \
+	$(wildcard dv/model/*.svh dv/tb/*.svh)
+	@rm -f $@
+	@mkdir -p $(GLS_DIR)
+	$(PYTHON) dv/gls/wrap.py --rtl rtl/atc_slc.v --netlist $(PNR_DIR)/atc_slc/synth/atc_slc.v \
+	  --out $(GLS_DIR)
+	@{ echo +incdir+rtl; grep -v '^[-+#]' $(RTL_F) | grep -v '^rtl/atc_slc.v$$'; \
+	  echo $(GLS_DIR)/atc_slc_rtl.v; echo $(GLS_DIR)/atc_slc_gates.v; \
+	  echo $(GLS_DIR)/atc_slc_gls.sv; ls syn/models/*.v; \
+	  for model in $(CELL_MODELS); do echo $$model; done; cat $(TB_F); } > $(GLS_DIR)/files.f
+	$(GLS_RUN) > $(GLS_DIR)/$(GLS_TEST).log 2>&1 || { tail -20 $(GLS_DIR)/$(GLS_TEST).log; exit 1; }
+	@grep "^TEST\|^gate level:" $(GLS_DIR)/$(GLS_TEST).log > $@.tmp; cat $@.tmp
+	@grep -q "^TEST $(GLS_TEST) PASSED" $@.tmp \
+	  && grep -q "^gate level: .* 0 unknown values after reset, 0 lockstep mismatches" $@.tmp \
+	  || { echo "gls: no pass line in $(GLS_DIR)/$(GLS_TEST).log"; exit 1; }
+	@mv $@.tmp $@
 
 clean:
 	rm -rf $(BUILD)

@@ -24,8 +24,11 @@ set_load 2.0 [all_outputs]
 # Strap
 # slice_id is tied at integration and never changes while the slice is out
 # of reset, so its paths are not timed. It keeps the port delays above like
-# every other port.
-set_false_path -from [get_ports {slice_id[*]}]
+# every other port. A unit laid out alone may not have it.
+set strap_ports [get_ports -quiet {slice_id[*]}]
+if {[llength $strap_ports] > 0} {
+  set_false_path -from $strap_ports
+}
 
 # Reset
 # rst_n is a synchronous reset with the same delays as the data inputs. It
