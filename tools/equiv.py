@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -73,7 +74,11 @@ def main():
     ref_cmd = [args.ref_tool, "ref", "--top", args.top]
     for path in cells + macros:
         ref_cmd += ["--lib", str(path)]
-    ref_cmd += ["-G", f"SET_W={args.set_w}", "-D", "ATC_RAM_MACROS",
+    # A unit gets SET_W only when its module declares it, as in synthesis
+    source = Path("rtl") / f"{args.top}.v"
+    if source.is_file() and re.search(r"parameter\s+SET_W\b", source.read_text()):
+        ref_cmd += ["-G", f"SET_W={args.set_w}"]
+    ref_cmd += ["-D", "ATC_RAM_MACROS",
                 "--language", "1364-2005", "-I", "rtl", "-f", args.rtl_f,
                 "--findings", str(inputs / "findings.txt"),
                 "-o", str(inputs / "ref.v")]
