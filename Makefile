@@ -82,13 +82,16 @@ synth-small:
 	$(SYNTH_SMALL_RUN)
 
 # Layout, equivalence and gate-level sign-off of the 128 KiB build (outside CI)
-# PNR_TOPS names the blocks to lay out, the slice or its units, each from
-# syn/config.mk and syn/atc_slc.sdc. Each block is synthesized into
+# PNR_TOPS names the blocks to lay out, each from syn/config.mk and
+# syn/atc_slc.sdc. The slice is laid out unit by unit, because the whole slice
+# (PNR_TOPS=atc_slc) does not route, see doc/signoff.rst. Each block is synthesized into
 # build/pnr/<top>/synth, laid out in build/pnr/<top> and its routed netlist
 # proved equal to its RTL in build/pnr/<top>/equiv. The gate-level test runs
 # on the synthesized slice in build/gls.
 PNR_SET_W ?= 7
-PNR_TOPS ?= atc_slc
+PNR_UNITS := atc_learn atc_tagpipe atc_data atc_mshr atc_frontend atc_wbb atc_resp \
+	atc_memif atc_regs atc_maint
+PNR_TOPS ?= $(PNR_UNITS)
 PNR_DIR := $(BUILD)/pnr
 GLS_DIR := $(BUILD)/gls
 GLS_TEST ?= smoke
@@ -117,7 +120,7 @@ $(PNR_DIR)/%/synth/done: $(RTL_SOURCES) syn/atc_slc.sdc tools/synth.tcl
 # A block whose figures miss still gets its signoff.txt, so that the summary
 # lists every block. A missing or unreadable report leaves none.
 $(PNR_DIR)/%/signoff.txt: $(PNR_DIR)/%/synth/done syn/config.mk syn/report.tcl
-	@rm -f $@
+	@rm -rf $@ $(addprefix $(PNR_DIR)/$*/,logs objects reports results)
 	$(LAYOUT_RUN) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$*/synth/$*.v \

@@ -19,7 +19,12 @@ MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# The macro placer keeps the halo on the pin edge of each macro only. At 2 um
+# it set the pin edge of each 128x64 register file 2.1 um from the back of the
+# next one, and the router left over 1,600 spacing violations and shorts on M4
+# there. 10 um (the platform's own default) gives the pins room.
+export MACRO_PLACE_HALO = 10 10
 
 # Corners
 # The macros have one typical Liberty view, which is used at both corners.
