@@ -1,5 +1,5 @@
-Coverage and formal sign-off
-============================
+Sign-off
+========
 
 Two make targets back the sign-off of the RTL on top of the self-checking
 tests. ``make coverage`` measures which lines and branches of ``rtl/*.v`` the
@@ -7,6 +7,12 @@ top-level tests reach and whether the cover points of the Verification plan
 are hit. ``make formal`` proves the ordering rules of the front end trackers
 and of the write-back buffer with SymbiYosys. Both targets live in their own
 make includes, ``dv/coverage/coverage.mk`` and ``dv/formal/formal.mk``.
+
+Three more targets sign off the netlist, outside CI. ``make pnr`` lays out
+the 128 KiB build and checks its routes and timing, ``make equiv`` proves each
+routed netlist equal to its RTL, and ``make gls`` runs a top-level test on the
+synthesized slice from unknown state. ``make pnr`` runs the other two as
+well. They are described at the end of this document.
 
 Coverage
 --------
@@ -230,3 +236,195 @@ The data write queue credits are shared by the arbiter, the data unit and the
 queue. ``atc_dwq`` alone only sees pushes, so an overflow proof needs the
 credit counter of ``atc_fe_arb`` and the D1 to D4 stages of ``atc_data``
 together, and no formal top for them is written yet.
+
+Layout, equivalence and gate level
+----------------------------------
+
+The open reference flow lays out the 128 KiB, 16-way build (``SET_W`` 7) on
+ASAP7 from the same RTL, constraints and layout config as ``make synth``. Each
+block is synthesized with ``ATC_RAM_MACROS``, so every array over 4,096 bits
+becomes fakeram7 or fakeregfile macros, and the netlist goes through the stock
+OpenROAD-flow-scripts from floorplan to GDS. The tools behind each step are
+listed in ``tools/README.rst``.
+
+Constraints
+~~~~~~~~~~~
+
+``syn/atc_slc.sdc`` has one clock ``clk`` of 2,780 ps. Every input and
+output has a maximum delay of a fifth of the period and its own minimum delay
+(50 ps on inputs, -50 ps on outputs, a 50 ps hold requirement outside). The
+one exception is a false path from ``slice_id``, which is tied at integration
+and does not change while the slice is out of reset. A unit laid out alone
+gets the same file, and the exception applies only where the unit has the
+port.
+
+Layout config
+~~~~~~~~~~~~~
+
+``syn/config.mk`` holds the settings, in the flow's own variables:
+
+================================  ==========================================
+Setting                           Value
+================================  ==========================================
+Platform and cells                asap7, RVT
+Corners                           ``CORNER = WC``, ``CORNERS = WC BC``, each
+                                  with its NLDM cells and the macros' Liberty
+Macros                            six fakeram7 and fakeregfile types in
+                                  ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``,
+                                  ``GDS_ALLOW_EMPTY = fake.*``
+Macro halo                        10 um (``MACRO_PLACE_HALO = 10 10``)
+Floorplan                         40 % core utilization, square, 2 um margin
+Placement density                 0.55
+Repair margins                    setup 0 ps, hold 10 ps
+Sign-off figures                  ``syn/report.tcl`` after the final report
+================================  ==========================================
+
+The macros have a typical Liberty view only, so their pins are timed at
+typical values at both corners.
+
+The halo is wider than the 2 um we started with. The macro placer keeps the
+halo on the pin edge of a macro only, and at 2 um it put the pin edge of each
+128x64 register file 2.1 um from the back of the next. The router then left
+1,667 violations on M4 in ``atc_learn``. At 10 um that unit still fails (see
+below), but with 777.
+
+Whole slice or unit by unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 128 KiB slice has 389,358 cells and 93,566 registers after synthesis,
+with 80 macros. We first laid it out whole (``make pnr PNR_TOPS=atc_slc``,
+2 um halo). Floorplan, placement, clock tree and global route took 28 minutes
+on three threads, with a setup slack of +407 ps at the slow corner after
+global routing. The detailed router then gave up after three rounds with
+2,746 violations, 2,214 of them within 3 um of a fakeregfile_128x64 macro, and
+some nets unrouted.
+
+``make pnr`` therefore lays the slice out unit by unit, as the requirements
+allow for blocks past 40,000 cells. ``PNR_TOPS`` lists the ten units
+instantiated in ``atc_slc`` (``atc_frontend``, ``atc_tagpipe``,
+``atc_learn``, ``atc_mshr``, ``atc_data``, ``atc_wbb``, ``atc_memif``,
+``atc_resp``, ``atc_regs``, ``atc_maint``), each built as top with the
+slice's ``SET_W`` and laid out from the same config and SDC. Note that the
+port delays of the SDC then apply at each unit's ports, so a path that crosses
+units is timed in two halves, each with a fifth of the period outside it. The
+wiring between units in ``atc_slc`` is not laid out.
+
+Pass criteria
+~~~~~~~~~~~~~
+
+``syn/report.tcl`` runs inside the router after the flow's final report, on
+the parasitics that the flow extracted. It writes
+``reports/asap7/<top>/base/6_signoff.rpt`` with the cells, area, the nets and
+the routed nets, and for each corner the worst setup and hold slack, the
+number of failing endpoints and the worst 50 of them with their start points.
+``syn/pnr_report.py`` reads that file and the router's own violation count
+(``5_2_route.json``, checked against the markers of ``5_route_drc.rpt``). A
+block passes when every signal net with two or more pins has wires, the
+router reports no violation, and neither setup nor hold slack is negative at
+either corner. A missing file or section, or a line that the script cannot
+read, fails the block, and so does a flow that stops before its final report.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv`` proves the routed netlist of each block (``6_final.v``) equal
+to its RTL. The reference is written from the RTL with the block's
+``SET_W`` and ``ATC_RAM_MACROS``, the macros are compared at their pins, and
+the synthesis stages of the block guide the search. Registers are free (not
+paired one to one), and registers that no reset sets may power up in any
+state. Only a proof passes. A block whose layout did not reach its sign-off
+report is not checked.
+
+Gate level
+~~~~~~~~~~
+
+``make gls`` runs the ``smoke`` test (seed 1) on the synthesized 128 KiB
+slice in the event simulator, with the RVT cell models of the platform and
+the macro models of ``syn/models``. No register is given a start value, so the
+netlist starts at x. ``dv/gls/wrap.py`` writes a stand-in for ``atc_slc`` that
+has its ports and holds two copies: the netlist, which drives the ports, and
+the RTL, which runs in lockstep on the same inputs. The RTL copy feeds the
+lookup trace that ``tb_slc`` reads at ``dut.s3_*``, because the netlist has no
+such nets. Each cycle after reset the stand-in checks that every control
+output (each valid, ready and last, ``irq``, ``s_apb_pslverr`` and the two
+room counts) is 0 or 1, and that every output bit that the RTL copy knows has
+the same value on the netlist. The test's own checks then run on the ports of
+the netlist.
+
+We checked that the check can fail: with the driver of ``s_axi_bvalid`` cut
+in a copy of the netlist the test failed with 23 unknown values and 23
+lockstep mismatches.
+
+Results
+~~~~~~~
+
+Measured with ``make pnr`` on the RTL of commit 5681568 (the slice unit by
+unit, 10 um halo), three threads on a shared machine. Slack is in ps, areas
+in um2. Cells are the standard cells after layout, without fill and tap cells.
+
+============  =======  ========  ======  =======  =======  =====  ======  ====  ======  ====  ======
+Unit          Cells    Cell      Macros  Die      Nets     DRC    WC      WC    BC      BC    Result
+                       area              area     routed          setup   hold  setup   hold
+============  =======  ========  ======  =======  =======  =====  ======  ====  ======  ====  ======
+atc_frontend   53,170   6,739.8      13   17,786   54,648      0   402.7  53.6  1060.6  29.0  pass
+atc_tagpipe                          10                    1,396                              fail
+atc_learn                            12                      777                              fail
+atc_mshr      127,631  16,982.8       0   37,988  129,210      0   371.6  80.5  1103.0  36.9  pass
+atc_data       70,535   8,822.8      24  187,417   76,345      0   442.4  50.6  1083.5  22.4  pass
+atc_wbb        19,944   2,367.3      13    8,357   21,260      0   862.8  55.8  1286.0  21.9  pass
+atc_memif       7,116     890.1       0    1,957    7,778      0  1515.1  23.0  1594.1  19.8  pass
+atc_resp       29,522   3,486.1       8   12,070   31,346      0   648.8  46.5  1244.3  26.6  pass
+atc_regs       14,400   1,934.5       0    4,942   14,736      0  1057.0  43.7  1477.2  29.6  pass
+atc_maint       1,445     185.0       0      574    1,676      0   215.1  12.9  1229.4  25.6  pass
+============  =======  ========  ======  =======  =======  =====  ======  ====  ======  ====  ======
+
+Every net of the eight passing units is routed, and no endpoint fails at
+either corner, so no failing path is listed.
+
+``atc_tagpipe`` and ``atc_learn`` fail. Their detailed routes end with 1,396
+and 777 violations, and the flow stops at its final report, because the
+parasitic extraction refuses the shorts among them, so these two units have
+no sign-off timing (after global routing the worst setup slack was +356 ps
+and +310 ps). Every one of the 777 violations of ``atc_learn`` lies within
+0.5 um of the pin edge of a fakeregfile_128x64 macro, nearly all on M4, and
+545 of them are shorts or spacing faults between a signal wire and a VDD or
+VSS strap (852 of 1,396 in ``atc_tagpipe``). These
+two units are the only ones with that macro (tag RAM and replacement state,
+sampler rows). Its abstract puts the M4 supply straps 24 nm from the signal
+pins (0.048 um from the edge, where fakeregfile_64x64 and fakeregfile_32x46
+leave 0.096 um), and those two macros route cleanly in ``atc_resp``,
+``atc_wbb`` and ``atc_frontend``. The halo does not help here, because the
+faults sit on the pins themselves.
+
+To confirm this we changed a copy of ``atc_ram_1r1w`` to tile arrays deeper
+than 64 words from fakeregfile_64x64 as well (``TILE_DEPTH`` 64 instead of
+128), and laid out ``atc_learn`` from it with the same config and SDC. It
+routed with no violation and 24 macros in place of 12, with slack of +368.2
+(setup) and +60.0 (hold) ps at WC and +1360.3 and +15.1 ps at BC. That change
+is not in the RTL. It is up to the owner of the RAM wrappers, because at full
+size it doubles the macro count of the tag RAM.
+
+Equivalence passed for all eight routed units (``make equiv``, exit 0 each).
+The reference of ``atc_frontend`` and of ``atc_mshr`` has an array read whose
+index can pass the end of the array (finding ``x Index``), so those two were
+proved with the x of that read free to take any value (``golden_x:
+dont_care``). ``atc_tagpipe`` and ``atc_learn`` have no sign-off result, so
+``make equiv`` did not check them.
+
+The gate-level run passed (``make gls``): ``smoke`` passed on the
+synthesized 128 KiB slice (389,358 cells), the control outputs were unknown
+for the first 2 cycles of reset and known on every one of the 565 cycles
+after it, and the netlist's outputs matched the RTL copy wherever the RTL
+knew them.
+
+=======================================  ==============================
+Run                                      Time
+=======================================  ==============================
+Synthesis of the ten units               5.4 minutes of CPU in all
+Layout of the ten units                  23 minutes in all
+Equivalence of the eight routed units    4 minutes in all
+Gate-level ``smoke``                     25 seconds
+``make pnr`` from a clean build          about 35 minutes
+Whole slice up to global route           28 minutes
+Whole slice, detailed route              6 minutes, then it stopped
+=======================================  ==============================

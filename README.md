@@ -87,13 +87,19 @@ The tools that run each step, and their versions, are listed in
 | RTL line and branch coverage over the test list | at least 90% | 97.1% lines, 99.8% branches, 39 of 39 cover points | `make coverage` |
 | Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +57 ps (MSHR install offer to the arbiter's eligibility) | `make synth` |
 | Cells and area, full size | | 389,982 cells, 486,203 um2 | `make synth` |
-| Setup slack at 2.78 ns, 128 KiB build, before the learning unit and maintenance | 0 ps or more | +6.7 ps | `make synth-small` |
+| Setup slack at 2.78 ns, 128 KiB build, synthesis estimate | 0 ps or more | +2.7 ps (MSHR poison flag from the tag pipeline) | `make synth-small` |
+| Cells and area, 128 KiB build | | 389,358 cells, 80 macros, 132,635 um2 | `make synth-small` |
+| Layout of the 128 KiB build, unit by unit: every net routed, no router violation | all ten units | 8 of 10 units; `atc_tagpipe` and `atc_learn` end with 1,396 and 777 violations at the fakeregfile_128x64 pins | `make pnr` |
+| Worst slack of the eight routed units, slow corner (WC), setup / hold | 0 ps or more | +215.1 / +12.9 ps (`atc_maint`) | `make pnr` |
+| Worst slack of the eight routed units, fast corner (BC), setup / hold | 0 ps or more | +1,060.6 / +19.8 ps | `make pnr` |
+| Routed netlist equal to its RTL | every routed unit | 8 of 8 proved | `make equiv` |
+| `smoke` on the synthesized 128 KiB slice from unknown state, control outputs known after reset | passes | passes, no unknown control output in 565 cycles | `make gls` |
 
 The synthesis slack is the tool's estimate including the buffers, wires and
 clock tree that layout will add. Before that repair the worst slack is
--391 ps, because wide nets carry no buffers yet. The 128 KiB figure was
-measured before the learning unit, the poison table and maintenance were
-added and has not been measured again. Layout (`make pnr`) has not been run. The isolation miss at the
+-391 ps, because wide nets carry no buffers yet. The 128 KiB build is laid
+out unit by unit, because the whole slice (389,358 cells) did not route (see
+`doc/signoff.rst`). The isolation miss at the
 heavier load is a capacity limit: the protected reads and the streamer's
 lookups and installs together ask for more than one lookup a cycle.
 `make formal` proves the front end's per-ID order structure at four entries
