@@ -398,11 +398,20 @@ faults sit on the pins themselves.
 
 To confirm this we changed a copy of ``atc_ram_1r1w`` to tile arrays deeper
 than 64 words from fakeregfile_64x64 as well (``TILE_DEPTH`` 64 instead of
-128), and laid out ``atc_learn`` from it with the same config and SDC. It
-routed with no violation and 24 macros in place of 12, with slack of +368.2
-(setup) and +60.0 (hold) ps at WC and +1360.3 and +15.1 ps at BC. That change
-is not in the RTL. It is up to the owner of the RAM wrappers, because at full
-size it doubles the macro count of the tag RAM.
+128), and laid out ``atc_learn`` and ``atc_tagpipe`` from it with the same
+config and SDC. Both then pass, and the equivalence checker proved both
+routed netlists equal to that RTL:
+
+============  =======  ======  =====  ======  ====  ======  ====
+Unit          Cells    Macros  DRC    WC      WC    BC      BC
+                                      setup   hold  setup   hold
+============  =======  ======  =====  ======  ====  ======  ====
+atc_learn     156,424      24      0   368.2  60.0  1360.3  15.1
+atc_tagpipe    19,498      20      0   476.4  62.1  1099.6  23.4
+============  =======  ======  =====  ======  ====  ======  ====
+
+That change is not in the RTL. It is up to the owner of the RAM wrappers,
+because at full size it doubles the macro count of the tag RAM.
 
 Equivalence passed for all eight routed units (``make equiv``, exit 0 each).
 The reference of ``atc_frontend`` and of ``atc_mshr`` has an array read whose
