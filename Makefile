@@ -84,10 +84,11 @@ synth-small:
 # Layout, equivalence and gate-level sign-off of the 128 KiB build (outside CI)
 # PNR_TOPS names the blocks to lay out, each from syn/config.mk and
 # syn/atc_slc.sdc. The slice is laid out unit by unit, because the whole slice
-# (PNR_TOPS=atc_slc) does not route, see doc/signoff.rst. Each block is synthesized into
+# (PNR_TOPS=atc_slc) does not route. Each block is synthesized into
 # build/pnr/<top>/synth, laid out in build/pnr/<top> and its routed netlist
 # proved equal to its RTL in build/pnr/<top>/equiv. The gate-level test runs
-# on the synthesized slice in build/gls.
+# on the synthesized slice in build/gls. make -k pnr goes on past a unit that
+# fails.
 PNR_SET_W ?= 7
 PNR_UNITS := atc_learn atc_tagpipe atc_data atc_mshr atc_frontend atc_wbb atc_resp \
 	atc_memif atc_regs atc_maint
