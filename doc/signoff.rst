@@ -323,9 +323,9 @@ block passes when every signal net with two or more pins has wires, the
 router reports no violation, and neither setup nor hold slack is negative at
 either corner. A missing file or section, or a line that the script cannot
 read, fails the block, and so does a flow that stops before its final report.
-``make pnr`` stops at the first unit that fails. ``make -k pnr`` goes on to
-the next one, and each unit's figures are then in
-``build/pnr/<top>/signoff.txt``.
+A unit whose flow stops early ends ``make pnr`` there, and ``make -k pnr``
+goes on with the other units. Each unit that reached its report has its
+figures in ``build/pnr/<top>/signoff.txt``.
 
 Equivalence
 ~~~~~~~~~~~
