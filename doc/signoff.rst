@@ -419,7 +419,7 @@ because at full size it doubles the macro count of the tag RAM.
 Equivalence passed for all eight routed units (``make equiv``, exit 0 each).
 The reference of ``atc_frontend`` and of ``atc_mshr`` has an array read whose
 index can pass the end of the array, which reads as x, so those two were
-proved with that x free to take any value. ``tools/logs/equiv.txt`` names the
+proved with that x free to take any value. ``tools/logs/equiv.txt`` has the
 array finding of each. ``atc_tagpipe`` and ``atc_learn`` have no sign-off result, so
 ``make equiv`` did not check them.
 
