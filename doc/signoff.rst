@@ -419,9 +419,9 @@ because at full size it doubles the macro count of the tag RAM.
 Equivalence passed for all eight routed units (``make equiv``, exit 0 each).
 The reference of ``atc_frontend`` and of ``atc_mshr`` has an array read whose
 index can pass the end of the array, which reads as x, so those two were
-proved with that x free to take any value. ``tools/logs/equiv.txt`` has the
-array finding of each. ``atc_tagpipe`` and ``atc_learn`` have no sign-off result, so
-``make equiv`` did not check them.
+proved with that x free to take any value (``tools/logs/equiv.txt`` has the
+lines of both runs). ``atc_tagpipe`` and ``atc_learn`` have no sign-off
+result, so ``make equiv`` did not check them.
 
 The gate-level run passed (``make gls``): ``smoke`` passed on the
 synthesized 128 KiB slice (389,358 cells), the control outputs were unknown
