@@ -435,8 +435,9 @@ Run                                      Time
 Synthesis of the ten units               5.4 minutes of CPU in all
 Layout of the ten units                  23 minutes in all
 Equivalence of the eight routed units    4 minutes in all
+Synthesis of the slice for ``make gls``  4.3 minutes of CPU
 Gate-level ``smoke``                     25 seconds
-``make pnr`` from a clean build          about 35 minutes
+``make -k pnr`` from a clean build       about 40 minutes
 Whole slice up to global route           28 minutes
 Whole slice, detailed route              6 minutes, then it stopped
 =======================================  ==============================
