@@ -48,17 +48,21 @@ module atc_ram_1r1w #(
   generate
     if (USE_MACROS) begin : g_macros
       // Macro per shape (depth x width, tiles as rows x columns)
-      //   1024 x 496  tag, SET_W 10          fakeregfile_128x64  8 x 8
-      //    128 x 544  tag, SET_W 7           fakeregfile_128x64  1 x 9
-      //   1024 x 64   replacement state      fakeregfile_128x64  8 x 1
-      //    128 x 64   state, SET_W 7         fakeregfile_128x64  1 x 1
-      //     64 x 512  read reorder buffer    fakeregfile_64x64   1 x 8
-      //     32 x 576  write data buffer      fakeregfile_32x46   1 x 13
-      //     16 x 576  write-back buffer      fakeregfile_32x46   1 x 13
+      //   1024 x 496  tag, SET_W 10          fakeregfile_64x64   16 x 8
+      //    128 x 544  tag, SET_W 7           fakeregfile_64x64    2 x 9
+      //   1024 x 64   replacement state      fakeregfile_64x64   16 x 1
+      //    128 x 64   state, SET_W 7         fakeregfile_64x64    2 x 1
+      //    512 x 344  sampler histories      fakeregfile_64x64    8 x 6
+      //     64 x 512  read reorder buffer    fakeregfile_64x64    1 x 8
+      //     32 x 576  write data buffer      fakeregfile_32x46    1 x 13
+      //     16 x 576  write-back buffer      fakeregfile_32x46    1 x 13
       // The write-back buffer leaves the upper 16 rows of its macros unused.
-      localparam TILE_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+      // Deep arrays are tiled from 64-row macros although the platform has a
+      // 128-row one, because the router cannot reach the 128-row macro's
+      // signal pins next to its supply straps.
+      localparam TILE_DEPTH = (DEPTH <= 32) ? 32 : 64;
       localparam TILE_WIDTH = (DEPTH <= 32) ? 46 : 64;
-      localparam TILE_ADDR_W = (DEPTH <= 32) ? 5 : (DEPTH <= 64) ? 6 : 7;
+      localparam TILE_ADDR_W = (DEPTH <= 32) ? 5 : 6;
       localparam TILE_ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
       localparam TILE_COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
       localparam ROW_SEL_W = (ADDR_W > TILE_ADDR_W) ? ADDR_W - TILE_ADDR_W : 1;
@@ -171,20 +175,8 @@ module atc_ram_1r1w #(
                 .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
                 .wmask_in ({TILE_WIDTH{1'b1}})
             );
-          end else if (TILE_DEPTH == 64) begin : g_64x64
+          end else begin : g_64x64
             fakeregfile_64x64 u_macro (
-                .rclk     (clk),
-                .ren_in   (row_rd_en),
-                .raddr_in (rd_addr_wide[TILE_ADDR_W-1:0]),
-                .rdata_out(row_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
-                .wclk     (clk),
-                .wen_in   (row_wr_en),
-                .waddr_in (wr_addr_wide[TILE_ADDR_W-1:0]),
-                .wdata_in (wr_data_wide[col*TILE_WIDTH+:TILE_WIDTH]),
-                .wmask_in ({TILE_WIDTH{1'b1}})
-            );
-          end else begin : g_128x64
-            fakeregfile_128x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (row_rd_en),
                 .raddr_in (rd_addr_wide[TILE_ADDR_W-1:0]),
