@@ -91,7 +91,7 @@ synth-small:
 # fails.
 PNR_SET_W ?= 7
 PNR_UNITS := atc_learn atc_tagpipe atc_data atc_mshr atc_frontend atc_wbb atc_resp \
-	atc_memif atc_regs atc_maint
+	atc_memif atc_regs atc_maint atc_replay
 PNR_TOPS ?= $(PNR_UNITS)
 PNR_DIR := $(BUILD)/pnr
 GLS_DIR := $(BUILD)/gls
