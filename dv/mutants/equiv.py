@@ -18,7 +18,7 @@ from run import apply_mutant, read_table, snapshot  # noqa: E402
 PROOFS = {
     "m04": {
         "top": "atc_tagpipe",
-        "files": ["atc_tagpipe.v", "atc_repl.v", "atc_ram_1r1w.v"],
+        "files": ["atc_tagpipe.v", "atc_tag_decide.v", "atc_repl.v", "atc_ram_1r1w.v"],
         "differ": ["s2_inst_bypass_next", "s2_inst_bypass_reg",
                    "s3_inst_bypass_next", "s3_inst_bypass_reg"],
         "seq": 3,
