@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -137,6 +138,38 @@ def run_test(binary, name, args, folder, log, timeout):
     return passed, timed_out, seconds, text
 
 
+def run_event(copy, name, args, folder, timeout):
+    """Run one test in the event simulator through the Makefile. Return passed,
+    timed out, seconds and the log text."""
+    listing = os.path.join(folder, "list.txt")
+    with open(listing, "w") as handle:
+        handle.write(" ".join([name] + args) + "\n")
+    start = time.time()
+    # No known-issues list here: a mutant's test must simply pass
+    command = ["make", "-s", "-C", copy, "BUILD=" + folder, "JOBS=1", "EVENT_LIST=" + listing,
+               "KNOWN=/dev/null", "test-event"]
+    with open(os.path.join(folder, "make.log"), "w") as handle:
+        proc = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        try:
+            code = proc.wait(timeout=timeout)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, 9)
+            proc.wait()
+            code = None
+            timed_out = True
+    seconds = time.time() - start
+    text = ""
+    log = os.path.join(folder, "logs_ev", name + ".log")
+    if os.path.exists(log):
+        with open(log, errors="replace") as handle:
+            text = handle.read()
+    passed = (code == 0 and "TEST %s PASSED" % name in text
+              and "ERROR" not in text.replace("ERRORS: 0", ""))
+    return passed, timed_out, seconds, text
+
+
 def kill_reason(text):
     for line in text.split("\n"):
         if "watchdog:" in line:
@@ -144,6 +177,10 @@ def kill_reason(text):
     for line in text.split("\n"):
         if "Assertion failed in" in line and "atc_tb_pkg" not in line:
             return "assertion in " + line.split("%Error: ", 1)[-1].split(":")[0]
+    for line in text.split("\n"):
+        found = re.search(r"(dv/(?:checkers|formal)/\w+\.sv)", line)
+        if found and "assert" in line.lower():
+            return "assertion in " + os.path.basename(found.group(1))
     for line in text.split("\n"):
         if line.startswith("ERROR"):
             return "testbench error"
@@ -193,6 +230,8 @@ def run_baseline(opts, source, tests, work):
     results = {}
     binaries = {}
     simulated = {name: args for name, args in tests.items() if not formal_task(name)}
+    if opts.sim == "event":
+        simulated = {}
     for setw in sorted({set_width(args) for args in simulated.values()}):
         # Nothing else runs yet, so the baseline build takes every job
         binaries[setw] = build(source, os.path.join(work, "obj"), setw,
@@ -201,20 +240,28 @@ def run_baseline(opts, source, tests, work):
 
     def one(name):
         if formal_task(name):
-            passed, _, seconds, _ = run_formal(source, name, work, opts.timeout_max)
-            return name, passed, seconds
+            passed, timed_out, seconds, status = run_formal(source, name, work, opts.timeout_max)
+            return name, passed, seconds, not timed_out and status != "proof did not run"
         args = tests[name]
+        if opts.sim == "event":
+            folder = os.path.join(work, name)
+            os.makedirs(folder, exist_ok=True)
+            passed, _, seconds, text = run_event(source, name, args, folder, opts.timeout_max)
+            return name, passed, seconds, "test %s," % name in text
         binary = binaries[set_width(args)]
         if binary is None:
-            return name, False, 0.0
-        passed, _, seconds, _ = run_test(binary, name, args, work,
-                                         os.path.join(work, name + ".log"), opts.timeout_max)
-        return name, passed, seconds
+            return name, False, 0.0, False
+        passed, _, seconds, text = run_test(binary, name, args, work,
+                                            os.path.join(work, name + ".log"), opts.timeout_max)
+        return name, passed, seconds, "test %s," % name in text
 
+    # A test that gave no result at all (no build, a crash, a time-out) is
+    # not a failing unit: the run cannot be judged
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        for name, passed, seconds in pool.map(one, sorted(tests)):
-            results[name] = (passed, seconds)
-            say("baseline: %-26s %s [%.1f s]" % (name, "PASS" if passed else "FAIL", seconds))
+        for name, passed, seconds, ran in pool.map(one, sorted(tests)):
+            results[name] = (passed, seconds, ran)
+            say("baseline: %-26s %s [%.1f s]" % (
+                name, "PASS" if passed else "FAIL" if ran else "NO RESULT", seconds))
     return results
 
 
@@ -243,6 +290,21 @@ def run_mutant(opts, row, source, baseline_seconds, tests):
         return "killed", status + where
 
     args = tests[row["test"]]
+    if opts.sim == "event":
+        timeout = min(opts.timeout_max, max(120.0, 10 * baseline_seconds))
+        passed, timed_out, seconds, text = run_event(copy, row["test"], args, folder, timeout)
+        if not opts.keep:
+            shutil.rmtree(copy, ignore_errors=True)
+        if timed_out:
+            return "timeout", "no result after %.0f s%s" % (timeout, where)
+        if passed:
+            return "survived", "test passed in %.0f s%s" % (seconds, where)
+        # The testbench names the test when it starts; without that line the
+        # copy did not compile
+        if "test %s," % row["test"] not in text:
+            return "not built", "the test did not start, see logs_ev"
+        return "killed", kill_reason(text) + where
+
     objects = os.path.join(folder, "obj")
     # Start from the baseline objects with their times kept, so make compiles
     # only the C++ files whose text the mutant changes
@@ -271,6 +333,8 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--build-jobs", type=int, default=1)
+    parser.add_argument("--sim", choices=("event", "verilator"), default="event",
+                        help="simulator of the test runs")
     parser.add_argument("--timeout-max", type=float, default=1800.0)
     parser.add_argument("--source", default="HEAD",
                         help="commit to copy, or 'worktree' for the tracked files as they are")
@@ -322,9 +386,13 @@ def main():
     runnable = []
     results = {}
     for row in chosen:
-        passed, _ = baseline[row["test"]]
+        passed, _, ran = baseline[row["test"]]
         if passed:
             runnable.append(row)
+        elif not ran:
+            results[row["id"]] = ("waiting", "%s gave no result unmutated" % row["test"])
+            say("%s: cannot run, its test %s gave no result unmutated" % (row["id"], row["test"]))
+            failed = True
         else:
             why = "a known failure" if row["test"] in known else "failing unmutated"
             results[row["id"]] = ("waiting", "%s is %s" % (row["test"], why))
