@@ -36,21 +36,14 @@ their room bit, and behind the write streamer the p99 from ARVALID reaches
 Mutants
 -------
 
-Of the 30 drawn mutants (deliberate test bugs applied to copies, listed in
-``doc/mutants.rst``), 25 are killed and 5 survive, so ``make mutants`` fails
-and is not part of CI yet.
+Of the 50 mutants in the runs (deliberate test bugs applied to copies,
+listed in ``doc/mutants.rst``), one survives without a waiver, so ``make
+mutants`` fails.
 
-* m02: every read counts as a corrected ECC error; no test expects
-  ``ECC_CORR`` to stay at zero on clean reads.
-* m04: a default of the install-bypass flag; equivalent by reading, not yet
-  proved.
-* m08: the class arbiter turns into fixed priority; no test bounds how long
-  a requesting class waits for a grant.
-* m11: a changed condition in the sweep counter; equivalent by reading at
-  the drawn commit, not yet proved, and the later state sweep adds cases.
-* m30: the response scheduler may answer one tracker again before the ones
-  above it; the order between IDs is free, so only a fairness bound could
-  catch it.
+* m51: the recording total of a PDP histogram restarts at all ones instead
+  of zero after each epoch, so every later epoch counts one reuse too few.
+  No test reads a learned distance that depends on a single reuse at the
+  COVER threshold. The PDP tests pass with it, the full-size one included.
 
 Features not built yet
 ----------------------

@@ -48,19 +48,31 @@ drop-not       a ``!`` or ``~`` dropped
 
 The test of each row comes from the unit of its file.
 
-==============================================  =======================
-Unit files                                      Test
-==============================================  =======================
-``atc_secded_enc.v``, ``atc_secded_dec.v``      errors
-``atc_fe_order.v``, ``atc_resp.v``              random_multi.few_ids
-``atc_fe_classq.v``, ``atc_fe_arb.v``,          random_multi
+=================================================  ===========================
+Unit files                                         Test
+=================================================  ===========================
+``atc_secded_enc.v``, ``atc_secded_dec.v``         errors
+``atc_fe_order.v``, ``atc_resp.v``                 random_multi.few_ids
+``atc_fe_classq.v``, ``atc_fe_arb.v``,             random_multi
 ``atc_frontend.v``, ``atc_mshr.v``,
 ``atc_mshr_entry.v``, ``atc_dwq.v``,
 ``atc_data.v``, ``atc_memif.v``
-``atc_repl.v``, ``atc_tagpipe.v``               lru_exact
-``atc_wbb.v``                                   random_multi.hot_lines
-``atc_regs.v``                                  regs
-==============================================  =======================
+``atc_repl.v``, ``atc_tagpipe.v``,                 lru_exact
+``atc_tag_decide.v``
+``atc_wbb.v``                                      random_multi.hot_lines
+``atc_regs.v``                                     regs
+``atc_fe_hold.v``                                  random_multi.room_ignored
+``atc_fe_quota.v``                                 room_tracker_quota
+``atc_regs_quota.v``                               regs_limits
+``atc_regs_counters.v``                            counters_random
+``atc_replay.v``                                   replay_release_park
+``atc_learn_sampler.v``, ``atc_learn_hist.v``,     policy_exact.pdp
+``atc_learn.v``
+``atc_maint.v``                                    maint_range
+=================================================  ===========================
+
+A survivor's row may later name a better test, or a proof task, once a check
+that the fault violates has been written.
 
 More rows are drawn with ``draw.py --add --seed N`` and a seed not used
 before. The new rows get the next free IDs, and an ID is never reused.
@@ -71,48 +83,54 @@ Running the mutants
 -------------------
 
 ``dv/mutants/run.py`` exports a commit (``HEAD`` unless ``--source`` says
-otherwise) into the build folder and first builds it unmutated. Every test
-named in the table is run on that baseline, and only the mutants whose test
-passes there are run. The others wait until their test passes. A test that
-fails on the baseline and is missing from the known-issues list fails the
-run.
+otherwise) into the build folder and runs every test named in the table on
+that unmutated baseline. Only the mutants whose test passes there are run.
+A unit joins when its own test passes, so a row whose test fails unmutated
+is skipped, and the run names the row and the test. A test that gives no
+result at all on the baseline (it does not compile, the simulator crashes
+or the proof does not run) fails the run, because nothing can be judged.
 
 Each mutant then gets its own copy. The old text is found on its line, or
 by its text at the nearest place if the line has moved, and replaced by the
-new text. The testbench is built by the Makefile's own Verilator rule and
-the test runs with the plusargs of ``dv/tests/list.txt``. A proof task runs
-with ``sby`` in the mutated copy instead, and its baseline is the same task
-on the unmutated copy. The copy starts
-from the baseline's object files, so make compiles only what the mutant
-changes, plus the precompiled header and the simulator runtime.
+new text. The test runs in the event simulator through the Makefile's
+``test-event`` target, with the plusargs of ``dv/tests/list.txt`` and no
+known-issues list, so any failure counts. A proof task runs with ``sby`` in
+the mutated copy instead, and its baseline is the same task on the
+unmutated copy. ``--sim verilator`` builds each copy with the Makefile's
+Verilator rule instead, starting from the baseline's object files. That is far
+slower, because every copy is verilated again. On a loaded machine the
+first Verilator copies took 7 to 9 minutes each, where an event-simulator
+run with its compile takes 10 to 40 seconds.
 
 =============  ==========================================================
 Result         Meaning
 =============  ==========================================================
-killed         The test failed: a scoreboard or model error, a bound
-               assertion, the testbench watchdog or a simulator stop.
+killed         The test failed (a scoreboard or model error, a bound
+               assertion, the testbench's cycle watchdog or a simulator
+               stop), or the proof did not pass.
 survived       The test passed.
 timeout        No result within ten times the baseline run time (at least
-               120 s). This is not a kill.
-not built      The copy did not build. The row leaves the table.
+               120 s, or 300 s for a proof). This is not a kill.
+not built      The copy did not compile, or the proof did not run. The row
+               leaves the runs.
 gone           The old text is no longer in the file. The row leaves the
-               table.
+               runs.
 equivalent     The mutant was shown to change no behavior at the ports.
 waived         Accepted with a written reason. At most two rows may be
                waived.
 =============  ==========================================================
 
-``make mutants`` runs every mutant whose test passes, over ``JOBS``
-parallel builds of one compile job each. A unit joins when its own test
-passes: a row whose test fails unmutated is skipped, and the run names it
-and the test. The target fails when a mutant survives or times out and is
-neither equivalent nor waived, and when a row has to leave the table. A
-killed mutant is one whose test failed or whose proof did not pass. A build
-error or a wall-clock time-out is never a kill, but the testbench's cycle
-watchdog is.
-A single mutant is run with ``run.py --build DIR m07``. ``--record`` writes
-the results into the table, and ``--test NAME`` tries the chosen mutants
-against another test without recording anything.
+A row that leaves the runs stays in the table with its state and a note, as
+the record of why it is no longer run. Rows whose line is gone get
+replacement rows drawn from the same unit file.
+
+``make mutants`` runs every mutant whose test passes, ``JOBS`` at a time.
+It fails when a mutant survives or times out and is neither equivalent nor
+waived, when a row has to leave the runs, and when a test gives no result
+on the baseline. It prints its run time on the last line. A single mutant
+is run with ``run.py --build DIR m07``. ``--record`` writes the results into
+the table (``make mutants MUTANT_ARGS=--record``), and ``--test NAME`` tries
+the chosen mutants against another test without recording anything.
 
 Equivalence proofs
 ------------------
@@ -135,22 +153,106 @@ difference.
 Results
 -------
 
-The lines were drawn from the RTL of commit 622a407. The recorded run used
-commit 66f9690. Its RTL had changed since, but every old text was still
-there, some on moved lines (the table keeps the drawn line numbers). The regs test
-failed unmutated at 66f9690, so the three rows of ``atc_regs.v`` were run at
-81fbc59, which holds the RTL as drawn and a passing regs test.
+The first 30 lines were drawn from the RTL of commit 622a407. On the
+integrated RTL five of their old texts are gone (m03, m05, m14, m16 and
+m20), so m31 to m35 were drawn from the same unit files to replace them.
+Rows m36 to m55 give every unit added since the first draw its own lines:
+the holding buffer, the tracker quotas, the quota and counter registers,
+the replay queue, the tag decision, the three learning unit files and the
+maintenance engine. Each got one control and one datapath line, except the
+counter registers (one control line, having no datapath line) and the
+replay queue (one control and two datapath lines). The 50 rows in the runs
+are 25 control and 25 datapath lines. The table keeps the drawn line
+numbers, and the note of each row gives the line it was found on.
 
-Fourteen mutants survived their first test. Eleven of them were then
-tried against the test in the list that aims at the code they break, at
-commit 28adbbb. Nine were killed there, and their rows now name that test.
-m02 survived that test too, and m08 could not be judged because its test
-failed unmutated. The note column of the table gives the first test, the
-commit and what stopped each run.
+The recorded run is ``make mutants JOBS=4 MUTANT_ARGS=--record`` at commit
+6155c34, in the event simulator on a shared machine. It took 250 s.
 
-Of the 30 mutants, 25 are killed and 5 survive. None is waived and none
-has yet been proved equivalent, so ``make mutants`` fails until the
-survivors below are resolved.
+=============  ======================================================
+Result         Rows
+=============  ======================================================
+killed         46
+equivalent     m04
+waived         m33, m44
+survived       m51
+gone           m03, m05, m14, m16, m20
+=============  ======================================================
+
+``make mutants`` therefore still fails, on m51 alone.
+
+Checks written for the survivors
+--------------------------------
+
+Five mutants survived the first recorded run, and five more survived their
+first test on the integrated RTL. Each check below was written from the
+specification or the unit's stated behavior, and then tried on the mutant.
+
+m02 (``atc_data.v``)
+   Every read counted as a corrected ECC error. The test ``ecc_clean`` runs
+   random traffic over all 16 classes with no error injected and expects
+   ``ECC_CORR``, ``ECC_UNCORR`` and their interrupt bits to stay clear, and
+   ``ecc_count`` expects exactly one count per read of a line with one
+   injected single-bit error, with clean reads and partial writes between
+   them. ``ecc_clean`` kills m02.
+
+m08 (``atc_fe_arb.v``)
+   The class arbiter turned into fixed priority. The class turns are
+   round-robin, so while a class offers, no other class may be granted
+   twice (``atc_rr_fair_prop``, bound for every class). The assertion kills
+   m08 in ``random_multi.all_classes``, and the proof ``arb.sby prove``
+   fails on the mutated copy.
+
+m11 (``atc_regs.v``)
+   The sweep row counter also advanced on a request that was not taken. In
+   the slice the sweep is taken in every cycle, because the port is closed
+   while it runs, so no top-level test can see it. The sweep must offer a
+   row until it is taken (``atc_hold_prop``), and ``regs.sby prove`` fails
+   on the copy.
+
+m30 (``atc_resp.v``)
+   The R pointer kept the granted entry in the upper group. The order of
+   responses of different IDs is free, and in the slice an entry becomes
+   ready again only many cycles after its grant, so no top-level test sees
+   a longer wait. With every input free the entry can be ready again at
+   once and be granted twice while another waits, and ``resp.sby
+   rd_prove`` fails on the copy.
+
+m46 (``atc_tag_decide.v``) and m52 (``atc_learn.v``)
+   These survived the test of their unit's table entry and are killed by the
+   test aimed at their code: ``replay_class_held`` for the limit reasons of
+   a park, and ``policy_exact.drrip`` for the set-dueling counter.
+
+m04 (``atc_tagpipe.v``)
+   Proved equivalent with ``equiv.py`` (see above).
+
+Waived
+~~~~~~
+
+m33 (``atc_tagpipe.v``)
+   The park reason is driven for every lookup in S3 instead of only for a
+   returned read or write. Its only reader, ``atc_replay``, uses it only
+   for a parked or returned read or write, where both texts give the same
+   reason. A proof would need the tag pipeline and the replay queue
+   together, and was not written.
+
+m44 (``atc_replay.v``)
+   A park for the MSHR or write-back limit is stored as waiting for room.
+   It is then woken when room frees rather than when its limit frees, and
+   parks again if the limit still holds. Results and order are unchanged,
+   only retries are added, and the specification sets no bound on them. It
+   survived every replay, room and random test in the list.
+
+Survivor
+~~~~~~~~
+
+m51 (``atc_learn_hist.v``)
+   The recording total of a histogram restarts at all ones instead of zero
+   after each epoch, so each later epoch counts one reuse too few. A test
+   is missing that builds a histogram whose threshold crossing depends on
+   one reuse and checks the learned distance. All PDP tests pass with it.
+
+Table
+-----
 
 .. list-table::
    :header-rows: 1
@@ -175,29 +277,29 @@ survivors below are resolved.
      - ``atc_data.v:601``
      - ``assign ecc_corr_evt   = d4_flags_reg[F_READ] && |d4_corr_reg;``
      - ``assign ecc_corr_evt   = d4_flags_reg[F_READ] || |d4_corr_reg;``
-     - random_multi
-     - survived
+     - ecc_clean
+     - killed
    * - m03
      - control
      - ``atc_wbb.v:194``
      - ``issuable[i] = valid_reg[i] && loaded_reg[i] && !issued_reg[i] && ~|(wait_reg[i] & valid_reg);``
      - ``issuable[i] = valid_reg[i] && loaded_reg[i] && !issued_reg[i] && ~|(wait_reg[i] | valid_reg);``
      - random_multi
-     - killed
+     - gone
    * - m04
      - control
      - ``atc_tagpipe.v:278``
      - ``s2_inst_bypass_next = 1'b0;``
      - ``s2_inst_bypass_next = 1'b1;``
      - lru_exact
-     - survived
+     - equivalent
    * - m05
      - control
      - ``atc_tagpipe.v:526``
      - ``s3_evict_dirty = (do_alloc | do_full) & victim_dirty;``
      - ``s3_evict_dirty = (do_alloc) & victim_dirty;``
      - lru_exact
-     - killed
+     - gone
    * - m06
      - control
      - ``atc_mshr.v:102``
@@ -217,8 +319,8 @@ survivors below are resolved.
      - ``atc_fe_arb.v:367``
      - ``seen_grant = 1'b0;``
      - ``seen_grant = 1'b1;``
-     - random_multi
-     - survived
+     - random_multi.all_classes
+     - killed
    * - m09
      - control
      - ``atc_resp.v:412``
@@ -238,8 +340,8 @@ survivors below are resolved.
      - ``atc_regs.v:490``
      - ``if (maint_req_valid && maint_req_ready) begin``
      - ``if (maint_req_valid || maint_req_ready) begin``
-     - regs
-     - survived
+     - formal.regs.prove
+     - killed
    * - m12
      - control
      - ``atc_memif.v:303``
@@ -260,7 +362,7 @@ survivors below are resolved.
      - ``.alloc_bypass   (aw_err != RESP_OKAY),``
      - ``.alloc_bypass   (aw_err == RESP_OKAY),``
      - random_multi.single_id
-     - killed
+     - gone
    * - m15
      - control
      - ``atc_memif.v:287``
@@ -274,7 +376,7 @@ survivors below are resolved.
      - ``reserve_sum = {SUM_W{1'b0}};``
      - ``reserve_sum = {SUM_W{1'b1}};``
      - regs
-     - killed
+     - gone
    * - m17
      - datapath
      - ``atc_repl.v:262``
@@ -302,7 +404,7 @@ survivors below are resolved.
      - ``s3_evict_laddr = s3_evict ? {victim_tag, s3_set} : {LADDR_W{1'b0}};``
      - ``s3_evict_laddr = s3_evict ? {victim_tag, s3_set} : {LADDR_W{1'b1}};``
      - lru_exact
-     - killed
+     - gone
    * - m21
      - datapath
      - ``atc_mshr_entry.v:140``
@@ -371,53 +473,180 @@ survivors below are resolved.
      - ``atc_resp.v:111``
      - ``above_of[i] = i > index;``
      - ``above_of[i] = i >= index;``
-     - random_multi.few_ids
+     - formal.resp.rd_prove
+     - killed
+   * - m31
+     - control
+     - ``atc_wbb.v:275``
+     - ``issuable[i] = valid_reg[i] && loaded_reg[i] && !issued_reg[i] && ~|(wait_reg[i] & unacked);``
+     - ``issuable[i] = valid_reg[i] && loaded_reg[i] || !issued_reg[i] && ~|(wait_reg[i] & unacked);``
+     - random_multi.hot_lines
+     - killed
+   * - m32
+     - control
+     - ``atc_tagpipe.v:689``
+     - ``entry[DIRTY_BIT] = 1'b1;``
+     - ``entry[DIRTY_BIT] = 1'b0;``
+     - lru_exact
+     - killed
+   * - m33
+     - datapath
+     - ``atc_tagpipe.v:622``
+     - ``assign s3_park_reason = (s3_valid_reg && (kind == KIND_RETURN) && (s3_op_reg != OP_MAINT)) ?``
+     - ``assign s3_park_reason = (s3_valid_reg || (kind == KIND_RETURN) && (s3_op_reg != OP_MAINT)) ?``
+     - lru_exact
+     - waived
+   * - m34
+     - control
+     - ``atc_frontend.v:564``
+     - ``.rd_push_valid   (rd_enter_valid && (rd_enter_err == RESP_OKAY)),``
+     - ``.rd_push_valid   (rd_enter_valid || (rd_enter_err == RESP_OKAY)),``
+     - random_multi
+     - killed
+   * - m35
+     - datapath
+     - ``atc_regs.v:511``
+     - ``ADDR_PDP_CFG: pdp_cfg_next = s_apb_pwdata & PDP_CFG_MASK;``
+     - ``ADDR_PDP_CFG: pdp_cfg_next = s_apb_pwdata | PDP_CFG_MASK;``
+     - regs
+     - killed
+   * - m36
+     - control
+     - ``atc_fe_hold.v:74``
+     - ``in_same_id = (valid_reg[0] && (id_reg[0] == in_id)) || (valid_reg[1] && (id_reg[1] == in_id));``
+     - ``in_same_id = (valid_reg[0] && (id_reg[0] == in_id)) && (valid_reg[1] && (id_reg[1] == in_id));``
+     - random_multi.room_ignored
+     - killed
+   * - m37
+     - datapath
+     - ``atc_fe_hold.v:132``
+     - ``room_next = valid_next[0] ? {CLASSES{1'b0}} : may_take_next;``
+     - ``room_next = valid_next[1] ? {CLASSES{1'b0}} : may_take_next;``
+     - random_multi.room_ignored
+     - killed
+   * - m38
+     - control
+     - ``atc_fe_quota.v:132``
+     - ``alloc_below = alloc_below || (alloc_dec[c] && under_reserve[c*OFFSETS+1]);``
+     - ``alloc_below = alloc_below || (alloc_dec[c] || under_reserve[c*OFFSETS+1]);``
+     - room_tracker_quota
+     - killed
+   * - m39
+     - datapath
+     - ``atc_fe_quota.v:159``
+     - ``{{(CNT_W - 1) {1'b0}}, release_dec[c]};``
+     - ``{{(CNT_W - 1) {1'b1}}, release_dec[c]};``
+     - room_tracker_quota
+     - killed
+   * - m40
+     - control
+     - ``atc_regs_quota.v:67``
+     - ``(new_reserve > new_max) | (reserve_sum_new > SUM_MAX);``
+     - ``(new_reserve > new_max) & (reserve_sum_new > SUM_MAX);``
+     - regs_limits
+     - killed
+   * - m41
+     - datapath
+     - ``atc_regs_quota.v:63``
+     - ``assign reserve_sum_new = reserve_sum_reg - {{CLS_W{1'b0}}, old_reserve} +``
+     - ``assign reserve_sum_new = reserve_sum_reg - {{CLS_W{1'b1}}, old_reserve} +``
+     - regs_limits
+     - killed
+   * - m42
+     - control
+     - ``atc_regs_counters.v:60``
+     - ``count_en[KIND_BYPASS_COUNT] = ev_lookup_reg & ev_bypass_reg;``
+     - ``count_en[KIND_BYPASS_COUNT] = ev_lookup_reg | ev_bypass_reg;``
+     - counters_random
+     - killed
+   * - m43
+     - control
+     - ``atc_replay.v:333``
+     - ``inflight_next[park_slot] = 1'b0;``
+     - ``inflight_next[park_slot] = 1'b1;``
+     - replay_release_park
+     - killed
+   * - m44
+     - datapath
+     - ``atc_replay.v:286``
+     - ``reason_stored = (reason_limit && !keep_limit) ? PARK_ROOM : s3_park_reason;``
+     - ``reason_stored = (reason_limit || !keep_limit) ? PARK_ROOM : s3_park_reason;``
+     - replay_release_park
+     - waived
+   * - m45
+     - datapath
+     - ``atc_replay.v:259``
+     - ``assign rpq_offer = offer_reg & ~granted_cls_reg;``
+     - ``assign rpq_offer = offer_reg | ~granted_cls_reg;``
+     - replay_release_park
+     - killed
+   * - m46
+     - control
+     - ``atc_tag_decide.v:136``
+     - ``limit_reason = (park_reason == PARK_MSHR) || (park_reason == PARK_WBB_CAP);``
+     - ``limit_reason = (park_reason != PARK_MSHR) || (park_reason == PARK_WBB_CAP);``
+     - replay_class_held
+     - killed
+   * - m47
+     - datapath
+     - ``atc_tag_decide.v:106``
+     - ``kind = (victim_dirty && wbb_stall) ? KIND_RETURN : KIND_FULL_WRITE;``
+     - ``kind = (victim_dirty || wbb_stall) ? KIND_RETURN : KIND_FULL_WRITE;``
+     - lru_exact
+     - killed
+   * - m48
+     - control
+     - ``atc_learn_sampler.v:207``
+     - ``take[j] = match[j] & ~newer_match;``
+     - ``take[j] = match[j] | ~newer_match;``
+     - policy_exact.pdp
+     - killed
+   * - m49
+     - datapath
+     - ``atc_learn_sampler.v:245``
+     - ``assign ram_wr_data = clear_busy_reg ? {ROW_W{1'b0}} : row_new;``
+     - ``assign ram_wr_data = clear_busy_reg ? {ROW_W{1'b1}} : row_new;``
+     - policy_exact.pdp
+     - killed
+   * - m50
+     - control
+     - ``atc_learn_hist.v:305``
+     - ``found_early_next = walk_finish & (w1_bin_reg != LAST_BIN);``
+     - ``found_early_next = walk_finish | (w1_bin_reg != LAST_BIN);``
+     - policy_exact.pdp
+     - killed
+   * - m51
+     - datapath
+     - ``atc_learn_hist.v:247``
+     - ``rec_total_next[h2_cls_reg*TOTAL_W+:TOTAL_W] = {TOTAL_W{1'b0}};``
+     - ``rec_total_next[h2_cls_reg*TOTAL_W+:TOTAL_W] = {TOTAL_W{1'b1}};``
+     - policy_exact.pdp
      - survived
-
-Survivors
----------
-
-m02 (``atc_data.v``)
-   The corrected-error event fires on every read instead of only on reads
-   with a corrected word. random_multi never reads the ECC counters, and
-   errors counts exactly two reads that both carry a corrected word, so the
-   extra events are not seen. A test is missing that reads clean lines (and
-   merges partial writes into corrupted words) inside the counting window
-   and expects ECC_CORR to stay at zero, or that checks ECC_CORR, ECC_UNCORR
-   and IRQ_STATUS are zero at the end of a random run without injected
-   errors.
-
-m04 (``atc_tagpipe.v``)
-   The default of ``s2_inst_bypass_next`` becomes 1. We believe this is
-   equivalent. The default only reaches S3 together with an operation that
-   is not an install, and every reader of ``s3_inst_bypass_reg`` is gated by
-   ``do_install``, which needs an install in S3. An eqy proof has not been
-   run yet.
-
-m08 (``atc_fe_arb.v``)
-   The round-robin mask is set to all ones on every traffic grant, so the
-   class arbiter becomes a fixed priority to the lowest class. Data and
-   order stay correct, so random_multi passes. A test is missing that keeps
-   several classes requesting at once and checks that each class is granted
-   within 16 grants. The isolation tests would be the natural home, but
-   isolation.lru failed unmutated at 28adbbb.
-
-m11 (``atc_regs.v``)
-   The init sweep counter advances on ``maint_req_valid || maint_req_ready``
-   instead of both. We believe this is equivalent at 81fbc59.
-   ``maint_req_ready`` is the arbiter's maintenance grant, which needs
-   ``maint_req_valid``, and during the init sweep maintenance wins every
-   cycle unless the data write queue is full, which cannot happen before
-   traffic is admitted. The sweep on a policy change at later commits gives
-   the arbiter more cases, so the argument must be checked again there, and
-   an eqy proof has not been run.
-
-m30 (``atc_resp.v``)
-   After a grant the round-robin pointer keeps the granted tracker in the
-   upper group, so it can be answered again before the trackers above it.
-   A tracker is cleared when it is scheduled, so this only matters when it
-   becomes ready again before any other grant. The Interface specification
-   leaves the order of responses to different IDs free, so no test can fail
-   on the order itself. A test is missing that bounds the wait of every
-   ready ID when many IDs are ready together. This row is a candidate for a
-   waiver.
+   * - m52
+     - control
+     - ``atc_learn.v:223``
+     - ``psel_next[c*PSEL_W+:PSEL_W] = psel - 1'b1;``
+     - ``psel_next[c*PSEL_W+:PSEL_W] = psel - 1'b0;``
+     - policy_exact.drrip
+     - killed
+   * - m53
+     - datapath
+     - ``atc_learn.v:321``
+     - ``walk_open_reg <= {CLASSES{1'b0}};``
+     - ``walk_open_reg <= {CLASSES{1'b1}};``
+     - policy_exact.pdp
+     - killed
+   * - m54
+     - control
+     - ``atc_maint.v:178``
+     - ``if (engine_grant && !resend) begin``
+     - ``if (engine_grant || !resend) begin``
+     - maint_range
+     - killed
+   * - m55
+     - datapath
+     - ``atc_maint.v:174``
+     - ``owed_next = owed_reg & ~done_mask;``
+     - ``owed_next = owed_reg & done_mask;``
+     - maint_range
+     - killed

@@ -299,8 +299,10 @@ wbb.sby        cover  pair retired, copy after B, <= 10    PASS     6 s
 wbb.sby        prove  abc pdr, unbounded                   PASS     54 s
 =============  =====  ===================================  =======  ======
 
-The scheduler proofs were run by hand with ``sby`` on a shared machine
-under load, at the commit that added them.
+The scheduler and sweep proofs were run by hand with ``sby`` on a shared
+machine under load, at the commits that added them, and again by the
+mutation runner on the integrated RTL. ``rd_prove`` took 123 s by hand and
+169 s beside four mutant runs, which is the slowest task of the target.
 
 =============  =========  ===============================  =======  ======
 File           Task       Kind                             Result   Time
