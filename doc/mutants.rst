@@ -223,7 +223,8 @@ m46 (``atc_tag_decide.v``) and m52 (``atc_learn.v``)
    a park, and ``policy_exact.drrip`` for the set-dueling counter.
 
 m04 (``atc_tagpipe.v``)
-   Proved equivalent with ``equiv.py`` (see above).
+   Proved equivalent with ``equiv.py`` (see above) at commit 152b4d4, in
+   359 s.
 
 Waived
 ~~~~~~
