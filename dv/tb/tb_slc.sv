@@ -12,6 +12,7 @@ module tb_slc #(
   import atc_tb_directed_pkg::*;
   import atc_tb_maint_pkg::*;
   import atc_tb_room_pkg::*;
+  import atc_tb_error_pkg::*;
 
   logic clk = 1'b0;
 
@@ -129,7 +130,7 @@ module tb_slc #(
   assign bus.s3_inst_resp = dut.s3_inst_resp;
 
   atc_env env;
-  atc_room_tests tests;
+  atc_error_tests tests;
 
   initial begin
     string name;
