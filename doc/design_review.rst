@@ -77,7 +77,8 @@ Plan review
      - An 8-entry poison table answers every read of a poisoned line with
        SLVERR until a full-line write or software clears it.
      - MSHR unit testbench (poison rules); ``errors`` (injected errors);
-       a top-level test of a poisoned write-back is not written yet
+       ``poison_evict``, ``poison_wb_error``, ``poison_table_full``,
+       ``poison_clean``
    * - 7
      - A clean reports done while a dirty line's write-back still waits for
        its B, and a reset then loses the write.

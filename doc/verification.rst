@@ -215,7 +215,11 @@ buffer while memory stalls                   random_multi.bstall,
                                              random_multi.single_id
 Reset with all MSHRs busy, reset in          reset_mid
 mid-traffic, access right after reset
-Errors and interrupts                        errors
+Errors and interrupts                        errors, poison_evict,
+                                             poison_wb_error,
+                                             poison_table_full, poison_clean
+Design review row 6 (poisoned write-backs)   poison_evict, poison_wb_error,
+                                             poison_table_full, poison_clean
 Registers                                    regs
 Design review row 1 (single-ID stream,       random_multi.single_id,
 small quota, full write-back buffer)         random_multi.tight_quota
@@ -492,6 +496,65 @@ four times the ``lines * 100 / WB_MAINT`` cycles that its entries alone
 need. Memory must hold every cleaned line when done is reported, and the
 test checks the reset values of ``WB_CAP`` (7) and ``WB_MAINT`` (2).
 
+Poisoned lines
+~~~~~~~~~~~~~~
+
+The poison tests cover the containment rules of the Interface specification
+(section Errors). They run without the scoreboard, because the model does
+not know about injected errors, and every expected response, data word,
+register value and table entry comes from those rules. A class with a
+single-way mask makes each victim predictable, and a full-line write of a
+second line in the set evicts the line under test. Memory answers each B
+within 200 cycles unless the test holds it. The tests extend the room tests
+in the same way as the groups above.
+
+==================  =========================================================
+Test                What it checks
+==================  =========================================================
+poison_evict        A dirty line with a double-bit error (injected on a
+                    full-line write) is evicted while memory holds every B.
+                    The eviction completes with OKAY, the write-back carries
+                    the line with bits 0 and 1 of the bad word flipped, the
+                    line takes entry 0 and ``ECC_UNCORR`` counts the victim
+                    read. Three reads of the line while its B is held miss,
+                    are not fetched and get SLVERR. After the B, two reads
+                    fetch the line and get SLVERR, a partial write gets
+                    SLVERR and the entry stays. A full-line write then frees
+                    the entry, and the line reads back with OKAY from the
+                    cache and, after another eviction, from memory. A second
+                    bad line is rewritten while its write-back still waits
+                    for the B, and must read back with OKAY before and after
+                    that B and from memory.
+poison_wb_error     A write-back answered SLVERR sets ``IRQ_STATUS.WB_ERR``
+                    and lists its line. The testbench then puts the old line
+                    back into the memory model, as a memory that dropped the
+                    write would hold it. Reads by two classes and a partial
+                    write get SLVERR until ``POISON_CLEAR`` frees the entry.
+                    After that, reads return the old line with OKAY.
+poison_table_full   Eleven lines are poisoned one at a time. Lines 0 and 7
+                    carry a bad word and also get SLVERR on their write-back,
+                    so each is reported twice and must still take one entry.
+                    Lines 0 to 7 fill entries 0 to 7 in order with
+                    ``POISON_LOST`` at zero. Line 8 (write-back error) and
+                    line 9 (bad word) find the table full, and each adds one
+                    to ``POISON_LOST`` and sets ``IRQ_STATUS.POISON_LOST``
+                    with the table unchanged. Entry 3 is then cleared, its
+                    line reads memory's copy with OKAY, and line 10 takes
+                    entry 3. Listed lines still get SLVERR, ``irq`` follows
+                    the mask, and a write clears ``POISON_LOST``.
+poison_clean        A dirty line with a double-bit error is cleaned by a
+                    range command (without invalidate). It is written back
+                    once, with the bad word, and stays valid: two reads hit,
+                    fetch nothing, get SLVERR and count in ``ECC_UNCORR``. A
+                    partial write into the bad word gets SLVERR. A full-line
+                    write then replaces the line, no entry lists it, and it
+                    reads back with OKAY from the cache and from memory.
+==================  =========================================================
+
+The specification does not say whether a clean of a line with an
+uncorrectable word lists the line, so ``poison_clean`` prints the table after
+the clean and does not check it.
+
 The further tests add these plusargs:
 
 =================  =========================================================
@@ -514,9 +577,9 @@ Plusarg            Meaning
 Not covered here
 ----------------
 
-No top-level test writes back a dirty line with an uncorrectable word or
-gets an error B on a write-back, so the poison table is checked only by the
-MSHR file's own testbench. Layout, gate-level simulation and equivalence
+Two rules of the poison table depend on timing that the top-level tests do
+not control: a line reported in the cycle its entry is cleared, and two
+lines reported in one cycle. No top-level test reaches either. Layout, gate-level simulation and equivalence
 checks are not run.
 
 PDP can only be entered through a policy change, whose state reset clears
