@@ -470,7 +470,7 @@ package atc_tb_error_pkg;
       if (fetches_of(line) != fetches) env.error("the cleaned line was fetched");
       expect_reg(REG_ECC_UNCORR, 2, "ECC_UNCORR after two reads");
 
-      // A partial write into the bad word is written and still fails
+      // A partial write into the bad word fails
       strobe = 64'hFF << (8 * word);
       strobe &= ~(64'h1 << (8 * word));
       write_expect(line, other, random_line(), strobe, AXI_SLVERR,
