@@ -333,7 +333,7 @@ in that cycle, the interconnect model can cost one more cycle of
 round-robin, and hit latency is held to the 16 cycles of the isolation
 target.
 
-================================  =====================================
+================================  ============================================
 Test                              What it checks
 ================================  ============================================
 regs_limits                       Reset values of WB_CAP, WB_MAINT, RD_QUOTA,
@@ -401,7 +401,7 @@ random_multi.room*                Random traffic on few sets and lines with
                                   memory holding B, in interconnect mode and
                                   with the room bits ignored
 ================================  ============================================
-=======
+
 PDP learning
 ~~~~~~~~~~~~
 
