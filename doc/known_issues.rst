@@ -55,8 +55,7 @@ and is not part of CI yet.
 Features not built yet
 ----------------------
 
-* Layout (``make pnr``) and the equivalence check of a routed netlist have
-  not been run.
+None. Every feature of the specification is in the RTL.
 
 Weaknesses
 ----------
@@ -65,15 +64,21 @@ Weaknesses
   states and missed above it (see the failing tests). The tag pipeline
   serves one lookup a cycle, and a streaming class spends two slots per
   miss.
-* The synthesis estimate of the full slice meets 2.78 ns with 57 ps to
-  spare (``make synth``); before repair of wide nets the worst slack is
-  -391 ps, so layout may find violations.
+* The synthesis estimate of the full slice meets 2.78 ns with only 2.4 ps to
+  spare (``make synth``), on the MSHR quota path from the reserve registers
+  to ``alloc_ok``. Before repair of wide nets the worst slack is -1,716 ps.
+  The full slice has not been laid out, only the 128 KiB build unit by unit.
 * The register unit bench (``dv/unit/regs``) is run by hand, like the other
   unit benches, and not by ``make test``.
-* A replay that needs a limit park while the limit part of the replay queue
-  is full keeps its entry, uncounted in the limit part, instead of going
-  back to its class queue, so that the requests parked behind it on its line
-  keep their order. Up to eight entries can then wait on class limits.
+* The replay queue departs from the specification in one case. A replay
+  that needs a limit park while the limit part of the queue is full keeps
+  its entry, uncounted in the limit part, instead of going back to its class
+  queue, so that the requests parked behind it on its line keep their order.
+  Up to eight entries can then wait on class limits, where the
+  specification allows four. Other classes still make progress, because
+  those entries leave as their own class's MSHRs and buffer entries free,
+  but a request of another class that must park may find the queue full and
+  go back to its class queue meanwhile.
 * The tag pipeline testbench models the replay queue at the level of parks,
   replays and leaves. Wake-ups, the arbiter's replay turn and the class
   release are checked only by the bound assertions in top-level tests.

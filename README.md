@@ -8,28 +8,30 @@ port, and software configures the slice through APB4. The RTL is
 Verilog-2005 and targets about 360 MHz on ASAP7.
 
 ```
-            s_axi (512b, class on AxUSER)                 s_apb
-                   |                                        |
-          +--------v---------+                       +------v------+
-          |   front end      |<---- init/maint ------|  registers  |--> irq
-          | trackers, queues |                       |  counters   |
-          |   arbiter        |                       +-------------+
-          +--------+---------+
-                   | one op a cycle
-          +--------v---------+      +-------------+
-          |  tag pipeline    |<---->|  MSHR file  |<-----+
-          |  S1 S2 S3, tags, |  S3  |  32 entries |      |
-          |  replacement     |--+   +------+------+      |
-          +------------------+  |          | fills       |
-                   S3 bus       |   +------v------+      |
-          +--------v---------+  |   |   memory    |------+--> m_axi (256b)
-          |  data array      |  +-->|   manager   |
-          | 4 banks, SECDED  |----->| write-back  |
-          +--------+---------+      |   buffer    |
-                   |                +-------------+
-          +--------v---------+
-          |   responses      |--> R, B in per-ID order
-          +------------------+
+        s_axi (512b, class on AxUSER)   room bits              s_apb
+                   |                       ^                     |
+          +--------v---------+             |              +------v------+
+          |   front end      |-------------+              |  registers  |--> irq
+          | holding buffers, |<------ init/maint ---------|  counters   |
+          | trackers, queues,|                            +-------------+
+          |   arbiter        |<-----------+
+          +--------+---------+            | woken replays
+                   | one op a cycle       |
+          +--------v---------+     +------+-------+
+          |  tag pipeline    |---->| replay queue |
+          |  S1 S2 S3, tags, |     |  8 entries   |
+          |  replacement,    |     +--------------+
+          |  learning        |<---->+-------------+
+          +--------+---------+  S3  |  MSHR file  |<-----------+
+                   | S3 bus         |  32 entries |<--+ copies |
+          +--------v---------+      +------+------+   |        |
+          |  data array      |             | fills    |        |
+          | 4 banks, SECDED  |      +------v------+   |        |
+          +--------+---------+----->| write-back  |---+        |
+                   |                |  buffer     |     +------+------+
+          +--------v---------+      +------+------+---->|   memory    |--> m_axi (256b)
+          |   responses      |--> R, B in per-ID order  |   manager   |
+          +------------------+                          +-------------+
 ```
 
 ## Features
@@ -37,15 +39,16 @@ Verilog-2005 and targets about 360 MHz on ASAP7.
 | Feature | State |
 |---|---|
 | AXI4 subordinate, per-ID order, burst and slice-mismatch errors | built |
+| Two-entry holding buffers with registered READY, per-class read and write tracker quotas, room outputs | built |
 | Tag pipeline with same-set forwarding, way masks | built |
-| LRU, SRRIP, BRRIP, DRRIP and PDP with per-class learning | built |
+| LRU, SRRIP, BRRIP, DRRIP and PDP with per-class learning and a 16-slot reuse-distance sampler | built |
 | MSHR file with merges, write merging into fills, class quotas | built |
+| Replay queue of eight entries with per-reason wake-ups and per-line order | built |
 | Data array with SECDED, error injection, poison table | built |
-| Write-back buffer with per-line order and a per-class cap | built |
+| Write-back buffer with per-line order, a per-class cap, a maintenance partition and copies into MSHRs | built |
 | Memory manager, out-of-order fills | built |
 | APB register file, counters, error log, init sweep | built |
 | Quiesce, policy change with state reset, maintenance commands | built |
-| Replay queue, per-class tracker reserves | not built |
 
 The known issues are listed in `doc/known_issues.rst`.
 
@@ -54,14 +57,19 @@ The known issues are listed in `doc/known_issues.rst`.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and 128 KiB builds |
-| `make test` | every top-level test in Verilator and a subset in the event simulator |
+| `make test` | every top-level test in Verilator and in the event simulator |
 | `make elab` | elaboration checks for latches, loops and undriven or multiply driven nets |
+| `make coverage` | line and branch coverage of the RTL over the test list, and the test plan's cover points |
+| `make formal` | the SymbiYosys proofs of `dv/formal` |
+| `make mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv`, each run against its test |
 | `make model` | the two Murphi models of the ordering rules (outside CI) |
-| `make synth` | synthesis of the full-size slice at the ASAP7 slow corner |
+| `make synth` | synthesis of the full-size slice at the ASAP7 slow corner (outside CI) |
+| `make pnr` | layout of the 128 KiB build unit by unit, equivalence of each routed unit and the gate-level run (outside CI) |
+| `make equiv`, `make gls` | the equivalence checks and the gate-level run on their own |
 
-CI runs `bash .ci/run`, which calls `make lint`, `make test` and `make elab`.
-The tools that run each step, and their versions, are listed in
-`tools/README.rst`.
+CI runs `bash .ci/run`, which calls `make lint`, `make test`, `make elab`,
+`make coverage`, `make formal` and `make mutants`. The tools that run each
+step, and their versions, are listed in `tools/README.rst`.
 
 ## Documents
 
@@ -71,8 +79,12 @@ The tools that run each step, and their versions, are listed in
 | `doc/microarchitecture.rst` | units, pipeline and the signals between units |
 | `doc/design_review.rst` | review findings, fixes and the tests that cover them |
 | `doc/verification.rst` | the test plan |
+| `doc/signoff.rst` | coverage, proofs, layout, equivalence and the gate-level run |
+| `doc/mutants.rst` | the mutation testing and its table |
 | `doc/models.rst` | the Murphi models |
 | `doc/known_issues.rst` | failing tests, missing features and weaknesses |
+
+The register map for software is `sw/atc_slc_regs.h`.
 
 ## Measured results
 
