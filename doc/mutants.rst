@@ -178,7 +178,9 @@ survived       m51
 gone           m03, m05, m14, m16, m20
 =============  ======================================================
 
-``make mutants`` therefore still fails, on m51 alone.
+``make mutants`` therefore still fails, on m51 alone. The seeds of
+``ecc_clean`` and ``random_multi.all_classes`` changed in a later merge, so
+m02 and m08 were run again at commit e0c6b9e, and both are still killed.
 
 Checks written for the survivors
 --------------------------------
