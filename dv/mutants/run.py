@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -21,6 +22,7 @@ TEST_LIST = os.path.join(ROOT, "dv", "tests", "list.txt")
 KNOWN = os.path.join(ROOT, "doc", "known_issues.rst")
 MAX_WAIVERS = 2
 SETTLED = ("waived", "equivalent")
+RETIRED = ("gone", "not built")
 
 print_lock = threading.Lock()
 
@@ -136,6 +138,38 @@ def run_test(binary, name, args, folder, log, timeout):
     return passed, timed_out, seconds, text
 
 
+def run_event(copy, name, args, folder, timeout):
+    """Run one test in the event simulator through the Makefile. Return passed,
+    timed out, seconds and the log text."""
+    listing = os.path.join(folder, "list.txt")
+    with open(listing, "w") as handle:
+        handle.write(" ".join([name] + args) + "\n")
+    start = time.time()
+    # No known-issues list here: a mutant's test must simply pass
+    command = ["make", "-s", "-C", copy, "BUILD=" + folder, "JOBS=1", "EVENT_LIST=" + listing,
+               "KNOWN=/dev/null", "test-event"]
+    with open(os.path.join(folder, "make.log"), "w") as handle:
+        proc = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        try:
+            code = proc.wait(timeout=timeout)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, 9)
+            proc.wait()
+            code = None
+            timed_out = True
+    seconds = time.time() - start
+    text = ""
+    log = os.path.join(folder, "logs_ev", name + ".log")
+    if os.path.exists(log):
+        with open(log, errors="replace") as handle:
+            text = handle.read()
+    passed = (code == 0 and "TEST %s PASSED" % name in text
+              and "ERROR" not in text.replace("ERRORS: 0", ""))
+    return passed, timed_out, seconds, text
+
+
 def kill_reason(text):
     for line in text.split("\n"):
         if "watchdog:" in line:
@@ -143,6 +177,10 @@ def kill_reason(text):
     for line in text.split("\n"):
         if "Assertion failed in" in line and "atc_tb_pkg" not in line:
             return "assertion in " + line.split("%Error: ", 1)[-1].split(":")[0]
+    for line in text.split("\n"):
+        found = re.search(r"(dv/(?:checkers|formal)/\w+\.sv)", line)
+        if found and "assert" in line.lower():
+            return "assertion in " + os.path.basename(found.group(1))
     for line in text.split("\n"):
         if line.startswith("ERROR"):
             return "testbench error"
@@ -152,31 +190,78 @@ def kill_reason(text):
     return "test failed"
 
 
+def formal_task(name):
+    """File and task of a test named formal.FILE.TASK, else None."""
+    parts = name.split(".")
+    return (parts[1], parts[2]) if len(parts) == 3 and parts[0] == "formal" else None
+
+
+def run_formal(copy, name, folder, timeout):
+    """Run one proof task in a copy. Return passed, timed out, seconds, note."""
+    file, task = formal_task(name)
+    start = time.time()
+    log = os.path.join(folder, name + ".log")
+    with open(log, "w") as handle:
+        try:
+            code = subprocess.call(["sby", "-f", "-d", os.path.join(folder, name),
+                                    file + ".sby", task], cwd=os.path.join(copy, "dv", "formal"),
+                                   stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            code = None
+    seconds = time.time() - start
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    if code is None or "DONE (TIMEOUT" in text:
+        return False, True, seconds, "no answer"
+    status = "proof failed"
+    for line in text.split("\n"):
+        if "Assert failed in" in line:
+            status = "proof failed at " + line.rsplit(" ", 1)[-1]
+            break
+    if "DONE (ERROR" in text:
+        status = "proof did not run"
+    return code == 0, False, seconds, status
+
+
 def run_baseline(opts, source, tests, work):
     """Build the unmutated copy and run every test that a mutant names."""
     say("baseline: building")
     os.makedirs(work, exist_ok=True)
     results = {}
     binaries = {}
-    for setw in sorted({set_width(args) for args in tests.values()}):
+    simulated = {name: args for name, args in tests.items() if not formal_task(name)}
+    if opts.sim == "event":
+        simulated = {}
+    for setw in sorted({set_width(args) for args in simulated.values()}):
         # Nothing else runs yet, so the baseline build takes every job
         binaries[setw] = build(source, os.path.join(work, "obj"), setw,
                                max(opts.jobs, opts.build_jobs),
                                os.path.join(work, "build_%s.log" % setw))
 
     def one(name):
+        if formal_task(name):
+            passed, timed_out, seconds, status = run_formal(source, name, work, opts.timeout_max)
+            return name, passed, seconds, not timed_out and status != "proof did not run"
         args = tests[name]
+        if opts.sim == "event":
+            folder = os.path.join(work, name)
+            os.makedirs(folder, exist_ok=True)
+            passed, _, seconds, text = run_event(source, name, args, folder, opts.timeout_max)
+            return name, passed, seconds, "test %s," % name in text
         binary = binaries[set_width(args)]
         if binary is None:
-            return name, False, 0.0
-        passed, _, seconds, _ = run_test(binary, name, args, work,
-                                         os.path.join(work, name + ".log"), opts.timeout_max)
-        return name, passed, seconds
+            return name, False, 0.0, False
+        passed, _, seconds, text = run_test(binary, name, args, work,
+                                            os.path.join(work, name + ".log"), opts.timeout_max)
+        return name, passed, seconds, "test %s," % name in text
 
+    # A test that gave no result at all (no build, a crash, a time-out) is
+    # not a failing unit: the run cannot be judged
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        for name, passed, seconds in pool.map(one, sorted(tests)):
-            results[name] = (passed, seconds)
-            say("baseline: %-26s %s [%.1f s]" % (name, "PASS" if passed else "FAIL", seconds))
+        for name, passed, seconds, ran in pool.map(one, sorted(tests)):
+            results[name] = (passed, seconds, ran)
+            say("baseline: %-26s %s [%.1f s]" % (
+                name, "PASS" if passed else "FAIL" if ran else "NO RESULT", seconds))
     return results
 
 
@@ -190,7 +275,36 @@ def run_mutant(opts, row, source, baseline_seconds, tests):
     if line is None:
         return "gone", "line no longer in %s" % row["file"]
 
+    where = "" if line == int(row["line"]) else " (line moved to %d)" % line
+    if formal_task(row["test"]):
+        timeout = min(opts.timeout_max, max(300.0, 3 * baseline_seconds))
+        passed, timed_out, seconds, status = run_formal(copy, row["test"], folder, timeout)
+        if not opts.keep:
+            shutil.rmtree(copy, ignore_errors=True)
+        if timed_out:
+            return "timeout", "no answer after %.0f s%s" % (timeout, where)
+        if status == "proof did not run":
+            return "not built", "the proof did not run, see %s.log" % row["test"]
+        if passed:
+            return "survived", "proof passed in %.0f s%s" % (seconds, where)
+        return "killed", status + where
+
     args = tests[row["test"]]
+    if opts.sim == "event":
+        timeout = min(opts.timeout_max, max(120.0, 10 * baseline_seconds))
+        passed, timed_out, seconds, text = run_event(copy, row["test"], args, folder, timeout)
+        if not opts.keep:
+            shutil.rmtree(copy, ignore_errors=True)
+        if timed_out:
+            return "timeout", "no result after %.0f s%s" % (timeout, where)
+        if passed:
+            return "survived", "test passed in %.0f s%s" % (seconds, where)
+        # The testbench names the test when it starts; without that line the
+        # copy did not compile
+        if "test %s," % row["test"] not in text:
+            return "not built", "the test did not start, see logs_ev"
+        return "killed", kill_reason(text) + where
+
     objects = os.path.join(folder, "obj")
     # Start from the baseline objects with their times kept, so make compiles
     # only the C++ files whose text the mutant changes
@@ -206,7 +320,6 @@ def run_mutant(opts, row, source, baseline_seconds, tests):
     if not opts.keep:
         shutil.rmtree(objects, ignore_errors=True)
         shutil.rmtree(copy, ignore_errors=True)
-    where = "" if line == int(row["line"]) else " (line moved to %d)" % line
     if timed_out:
         return "timeout", "no result after %.0f s%s" % (timeout, where)
     if passed:
@@ -220,6 +333,8 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--build-jobs", type=int, default=1)
+    parser.add_argument("--sim", choices=("event", "verilator"), default="event",
+                        help="simulator of the test runs")
     parser.add_argument("--timeout-max", type=float, default=1800.0)
     parser.add_argument("--source", default="HEAD",
                         help="commit to copy, or 'worktree' for the tracked files as they are")
@@ -229,19 +344,24 @@ def main():
     parser.add_argument("--test", action="append", default=[],
                         help="NAME or ID=NAME: run against another test, without recording")
     opts = parser.parse_args()
+    started = time.time()
     opts.build = os.path.abspath(opts.build)
     if opts.test and opts.record:
         parser.error("--test results are not recorded")
 
+    # Rows whose line is gone or whose mutant did not build stay in the table
+    # as a record and are not run again
     columns, rows = read_table()
-    chosen = [row for row in rows if not opts.ids or row["id"] in opts.ids]
+    chosen = [row for row in rows if (not opts.ids or row["id"] in opts.ids) and
+              row["state"] not in RETIRED]
     if opts.test:
         other = dict(entry.split("=", 1) if "=" in entry else ("*", entry) for entry in opts.test)
         chosen = [dict(row, test=other.get(row["id"], other.get("*", row["test"])))
                   for row in chosen]
     tests = {name: args for name, args in read_list(TEST_LIST)}
     known = read_known(KNOWN)
-    missing = sorted({row["test"] for row in chosen if row["test"] not in tests})
+    missing = sorted({row["test"] for row in chosen
+                      if row["test"] not in tests and not formal_task(row["test"])})
     if missing:
         say("tests missing from the list: " + ", ".join(missing))
         return 1
@@ -258,21 +378,25 @@ def main():
     else:
         label = subprocess.run(["git", "-C", ROOT, "rev-parse", "--short", opts.source],
                                check=True, capture_output=True, text=True).stdout.strip()
-    named = {row["test"]: tests[row["test"]] for row in chosen}
+    named = {row["test"]: tests.get(row["test"], []) for row in chosen}
     baseline = run_baseline(opts, source, named, os.path.join(opts.build, "baseline"))
 
+    # A unit joins when its own test passes; until then its rows are skipped
     failed = False
     runnable = []
     results = {}
     for row in chosen:
-        passed, _ = baseline[row["test"]]
+        passed, _, ran = baseline[row["test"]]
         if passed:
             runnable.append(row)
-        elif row["test"] in known:
-            results[row["id"]] = ("waiting", "%s is a known failure" % row["test"])
-        else:
-            results[row["id"]] = ("waiting", "%s fails unmutated" % row["test"])
+        elif not ran:
+            results[row["id"]] = ("waiting", "%s gave no result unmutated" % row["test"])
+            say("%s: cannot run, its test %s gave no result unmutated" % (row["id"], row["test"]))
             failed = True
+        else:
+            why = "a known failure" if row["test"] in known else "failing unmutated"
+            results[row["id"]] = ("waiting", "%s is %s" % (row["test"], why))
+            say("%s: skipped, its test %s is %s" % (row["id"], row["test"], why))
 
     def one(row):
         say("%s: running %s on %s:%s" % (row["id"], row["test"], row["file"], row["line"]))
@@ -292,10 +416,9 @@ def main():
     kept = []
     for row in rows:
         state, note = results.get(row["id"], (None, None))
-        if state in ("not built", "gone"):
-            say("%s: leaves the table (%s)" % (row["id"], state))
+        if state in RETIRED:
+            say("%s: leaves the runs (%s), record it in the table" % (row["id"], state))
             failed = True
-            continue
         if state in ("survived", "timeout") and row["state"] not in SETTLED:
             say("%s: %s on %s:%s, not waived" % (row["id"], state, row["file"], row["line"]))
             failed = True
@@ -312,6 +435,7 @@ def main():
     for state, _ in results.values():
         counts[state] = counts.get(state, 0) + 1
     say("mutants: " + ", ".join("%d %s" % (count, state) for state, count in sorted(counts.items())))
+    say("mutants: %s in %.0f s" % ("FAILED" if failed else "passed", time.time() - started))
     return 1 if failed else 0
 
 
