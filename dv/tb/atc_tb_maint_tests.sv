@@ -89,7 +89,7 @@ package atc_tb_maint_pkg;
         "counters_random": test_counters_random();
         "reset_mid_maint": test_reset_mid_maint();
         "maint_partition": test_maint_partition();
-        "pdp_switch", "pdp_loop", "pdp_b2b": begin
+        "pdp_switch", "pdp_loop", "pdp_b2b", "pdp_cover_edge": begin
           atc_policy_tests policy_tests = new(env);
           policy_tests.run_policy(base);
         end

@@ -54,6 +54,7 @@ class atc_policy_tests extends atc_tests;
       "pdp_switch": test_pdp_switch();
       "pdp_loop": test_pdp_loop();
       "pdp_b2b": test_pdp_b2b();
+      "pdp_cover_edge": test_pdp_cover_edge();
       default: env.error($sformatf("unknown policy test %s", base));
     endcase
   endtask
@@ -675,6 +676,54 @@ class atc_policy_tests extends atc_tests;
     if (env.model.protecting_distance(cls) != length)
       env.error($sformatf("model PD %0d after %0d passes, expected %0d from the loop",
                           env.model.protecting_distance(cls), passes, length));
+    if (env.exact_mismatches != 0)
+      env.error($sformatf("%0d lookups differed from the model", env.exact_mismatches));
+    check_counters(1);
+  endtask
+
+  // The coverage rule at its edge. One class reads one sampled set, and
+  // every access that the sampler writes is reused once. In each epoch 127
+  // of them reuse that line at distance 1, 128 at distance 2 and
+  // one has no reuse. With COVER 8 the first bin then holds 127 of 255
+  // reuses, just short of half (127 * 16 < 8 * 255), so PD is 2. A total
+  // counted one short would make it 1. Three epochs are run because the PD
+  // of epoch 1, the first after a histogram restart, applies at the end of
+  // epoch 2.
+  task test_pdp_cover_edge();
+    int epoch = 1024;
+    int cls;
+    int set;
+    atc_req req;
+
+    start(1);
+    env.exact = 1;
+    env.memory.max_latency = 60;
+    program_parameters(arg("EPSILON", $urandom_range(3)), 8, epoch);
+    select_policy(POLICY_PDP);
+    cls = $urandom_range(15);
+    set = random_sampled_set();
+
+    for (int round = 0; round < 3; round++) begin
+      bit [38:0] tags[$];
+
+      // Access i of the epoch has count i + 1, so accesses 3, 7, 11 and so
+      // on are written. The last one, 1023, is never reused, so no reuse
+      // crosses into the next epoch.
+      for (int i = 0; i < epoch; i++) tags.push_back(fresh_tag());
+      for (int block = 0; block < epoch / 4 - 1; block++) begin
+        int written = 4 * block + 3;
+        if (block % 2 == 1) tags[written+1] = tags[written];
+        else tags[written+2] = tags[written];
+      end
+      foreach (tags[i]) exact_op(0, any_offset(line_addr(set, tags[i])), cls, 0, 0, req);
+
+      check_pd_registers(1'b1, $sformatf("coverage edge, epoch %0d", round));
+      env.note($sformatf("epoch %0d: model PD %0d", round, env.model.protecting_distance(cls)));
+    end
+
+    if (env.model.protecting_distance(cls) != 2)
+      env.error($sformatf("model PD %0d after three epochs, expected 2 from the stimulus",
+                          env.model.protecting_distance(cls)));
     if (env.exact_mismatches != 0)
       env.error($sformatf("%0d lookups differed from the model", env.exact_mismatches));
     check_counters(1);
