@@ -36,14 +36,8 @@ their room bit, and behind the write streamer the p99 from ARVALID reaches
 Mutants
 -------
 
-Of the 50 mutants in the runs (deliberate test bugs applied to copies,
-listed in ``doc/mutants.rst``), one survives without a waiver, so ``make
-mutants`` fails.
-
-* m51: the recording total of a PDP histogram restarts at all ones instead
-  of zero after each epoch, so every later epoch counts one reuse too few.
-  No test reads a learned distance that depends on a single reuse at the
-  COVER threshold. The PDP tests pass with it, the full-size one included.
+Every mutant in the runs is killed or proved equivalent, apart from the two
+waived with their reasons in ``doc/mutants.rst`` (m33 and m44).
 
 Features not built yet
 ----------------------

@@ -171,14 +171,14 @@ The recorded run is ``make mutants JOBS=4 MUTANT_ARGS=--record`` at commit
 =============  ======================================================
 Result         Rows
 =============  ======================================================
-killed         46
+killed         47
 equivalent     m04
 waived         m33, m44
-survived       m51
 gone           m03, m05, m14, m16, m20
 =============  ======================================================
 
-``make mutants`` therefore still fails, on m51 alone. The seeds of
+m51 survived the recorded run and was killed afterwards by a new test (see
+below), run alone at commit ebe2790. The seeds of
 ``ecc_clean`` and ``random_multi.all_classes`` changed in a later merge, so
 m02 and m08 were run again at commit e0c6b9e, and both are still killed.
 
@@ -245,14 +245,13 @@ m44 (``atc_replay.v``)
    only retries are added, and the specification sets no bound on them. It
    survived every replay, room and random test in the list.
 
-Survivor
-~~~~~~~~
-
 m51 (``atc_learn_hist.v``)
    The recording total of a histogram restarts at all ones instead of zero
-   after each epoch, so each later epoch counts one reuse too few. A test
-   is missing that builds a histogram whose threshold crossing depends on
-   one reuse and checks the learned distance. All PDP tests pass with it.
+   after each epoch, so each later epoch counts one reuse too few. All PDP
+   tests passed with it. ``pdp_cover_edge`` now builds, in every epoch, a
+   histogram whose first bin holds 127 of 255 reuses at COVER 8, one reuse
+   short of half, and compares the learned distance with the model after
+   the third epoch. The mutant makes it 1 instead of 2.
 
 Table
 -----
@@ -623,8 +622,8 @@ Table
      - ``atc_learn_hist.v:247``
      - ``rec_total_next[h2_cls_reg*TOTAL_W+:TOTAL_W] = {TOTAL_W{1'b0}};``
      - ``rec_total_next[h2_cls_reg*TOTAL_W+:TOTAL_W] = {TOTAL_W{1'b1}};``
-     - policy_exact.pdp
-     - survived
+     - pdp_cover_edge
+     - killed
    * - m52
      - control
      - ``atc_learn.v:223``
