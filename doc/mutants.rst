@@ -178,7 +178,7 @@ gone           m03, m05, m14, m16, m20
 =============  ======================================================
 
 m51 survived the recorded run and was killed afterwards by a new test (see
-below), run alone at commit ebe2790. The seeds of
+below), run alone at commit 897aa0f. The seeds of
 ``ecc_clean`` and ``random_multi.all_classes`` changed in a later merge, so
 m02 and m08 were run again at commit e0c6b9e, and both are still killed.
 
