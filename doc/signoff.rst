@@ -416,10 +416,10 @@ global routing. The detailed router then gave up after three rounds with
 some nets unrouted.
 
 ``make pnr`` therefore lays the slice out unit by unit, as the requirements
-allow for blocks past 40,000 cells. ``PNR_TOPS`` lists the ten units
+allow for blocks past 40,000 cells. ``PNR_TOPS`` lists the eleven units
 instantiated in ``atc_slc`` (``atc_frontend``, ``atc_tagpipe``,
-``atc_learn``, ``atc_mshr``, ``atc_data``, ``atc_wbb``, ``atc_memif``,
-``atc_resp``, ``atc_regs``, ``atc_maint``), each built as top with the
+``atc_replay``, ``atc_learn``, ``atc_mshr``, ``atc_data``, ``atc_wbb``,
+``atc_memif``, ``atc_resp``, ``atc_regs``, ``atc_maint``), each built as top with the
 slice's ``SET_W`` and laid out from the same config and SDC. Note that the
 port delays of the SDC then apply at each unit's ports, so a path that crosses
 units is timed in two halves, each with a fifth of the period outside it. The
@@ -477,83 +477,63 @@ lockstep mismatches.
 Results
 ~~~~~~~
 
-Measured with ``make pnr`` on the RTL of commit 5681568 (the slice unit by
-unit, 10 um halo), three threads on a shared machine. Slack is in ps, areas
-in um2. Cells are the standard cells after layout, without fill and tap cells.
+Measured with ``make pnr`` on the RTL of commit 1011325 (the slice unit by
+unit, 10 um halo, deep arrays tiled from 64-row register files), four
+threads on a shared machine. Slack is in ps, areas in um2. Cells are the
+standard cells after layout, without fill and tap cells.
 
 ============  =======  ========  ======  =======  =======  =====  ======  ====  ======  ====  ======
 Unit          Cells    Cell      Macros  Die      Nets     DRC    WC      WC    BC      BC    Result
                        area              area     routed          setup   hold  setup   hold
 ============  =======  ========  ======  =======  =======  =====  ======  ====  ======  ====  ======
-atc_frontend   53,170   6,739.8      13   17,786   54,648      0   402.7  53.6  1060.6  29.0  pass
-atc_tagpipe                          10                    1,396                              fail
-atc_learn                            12                      777                              fail
-atc_mshr      127,631  16,982.8       0   37,988  129,210      0   371.6  80.5  1103.0  36.9  pass
+atc_frontend   72,748   8,779.2      13   21,103   75,339      0   173.0  49.6   994.7  28.3  pass
+atc_tagpipe    20,334   2,533.7      20   17,924   22,196      0   205.2  63.6   962.2  30.8  pass
+atc_replay      5,150     650.8       0    1,843    5,329      0  1178.2  31.0  1431.4  27.6  pass
+atc_learn     160,297  22,622.1      48   83,559  163,316      0   254.4  57.4  1310.8  13.3  pass
+atc_mshr      167,229  21,063.6       0   44,359  169,336      0   431.8  82.0  1126.1  37.5  pass
 atc_data       70,535   8,822.8      24  187,417   76,345      0   442.4  50.6  1083.5  22.4  pass
-atc_wbb        19,944   2,367.3      13    8,357   21,260      0   862.8  55.8  1286.0  21.9  pass
-atc_memif       7,116     890.1       0    1,957    7,778      0  1515.1  23.0  1594.1  19.8  pass
+atc_wbb        21,602   2,579.8      13    8,539   22,942      0   794.2  53.2  1262.5  25.2  pass
+atc_memif       7,257     897.1       0    1,957    7,920      0  1427.4  24.5  1551.6  21.4  pass
 atc_resp       29,522   3,486.1       8   12,070   31,346      0   648.8  46.5  1244.3  26.6  pass
-atc_regs       14,400   1,934.5       0    4,942   14,736      0  1057.0  43.7  1477.2  29.6  pass
+atc_regs       16,949   2,245.4       0    5,608   17,352      0   984.1  57.0  1527.9  35.8  pass
 atc_maint       1,445     185.0       0      574    1,676      0   215.1  12.9  1229.4  25.6  pass
 ============  =======  ========  ======  =======  =======  =====  ======  ====  ======  ====  ======
 
-Every net of the eight passing units is routed, and no endpoint fails at
-either corner, so no failing path is listed.
+Every net of the eleven units is routed, the router reports no violation,
+and no endpoint fails at either corner, so no failing path is listed. The
+RTL has not changed since that commit.
 
-``atc_tagpipe`` and ``atc_learn`` fail. Their detailed routes end with 1,396
-and 777 violations, and the flow stops at its final report, because the
-parasitic extraction refuses the shorts among them, so these two units have
-no sign-off timing (after global routing the worst setup slack was +356 ps
-and +310 ps). Every one of the 777 violations of ``atc_learn`` lies within
-0.5 um of the pin edge of a fakeregfile_128x64 macro, nearly all on M4, and
-545 of them are shorts or spacing faults between a signal wire and a VDD or
-VSS strap (852 of 1,396 in ``atc_tagpipe``). These
-two units are the only ones with that macro (tag RAM and replacement state,
-sampler rows). Its abstract puts the M4 supply straps 24 nm from the signal
-pins (0.048 um from the edge, where fakeregfile_64x64 and fakeregfile_32x46
-leave 0.096 um), and those two macros route cleanly in ``atc_resp``,
-``atc_wbb`` and ``atc_frontend``. The halo does not help here, because the
-faults sit on the pins themselves.
+An earlier run tiled the tag, state and sampler arrays from the platform's
+128-row register file (fakeregfile_128x64). ``atc_tagpipe`` and
+``atc_learn`` then ended with 1,396 and 777 router violations, nearly all on
+M4 within 0.5 um of that macro's pin edge, most of them shorts or spacing
+faults between a signal wire and a VDD or VSS strap. The macro's abstract
+puts the M4 supply straps 24 nm from its signal pins (half the gap of the
+64-row and 32-row register files, which route cleanly), and a wider halo did
+not help. The RAM wrapper therefore tiles every array deeper than 32 words
+from fakeregfile_64x64. At full size this doubles the macro count of the tag
+and state arrays.
 
-To confirm this we changed a copy of ``atc_ram_1r1w`` to tile arrays deeper
-than 64 words from fakeregfile_64x64 as well (``TILE_DEPTH`` 64 instead of
-128), and laid out ``atc_learn`` and ``atc_tagpipe`` from it with the same
-config and SDC. Both then pass, and the equivalence checker proved both
-routed netlists equal to that RTL:
-
-============  =======  ======  =====  ======  ====  ======  ====
-Unit          Cells    Macros  DRC    WC      WC    BC      BC
-                                      setup   hold  setup   hold
-============  =======  ======  =====  ======  ====  ======  ====
-atc_learn     156,424      24      0   368.2  60.0  1360.3  15.1
-atc_tagpipe    19,498      20      0   476.4  62.1  1099.6  23.4
-============  =======  ======  =====  ======  ====  ======  ====
-
-That change is not in the RTL. It is up to the owner of the RAM wrappers,
-because at full size it doubles the macro count of the tag RAM.
-
-Equivalence passed for all eight routed units (``make equiv``, exit 0 each).
-The reference of ``atc_frontend`` and of ``atc_mshr`` has an array read whose
-index can pass the end of the array, which reads as x, so those two were
-proved with that x free to take any value (``tools/logs/equiv.txt`` has the
-lines of both runs). ``atc_tagpipe`` and ``atc_learn`` have no sign-off
-result, so ``make equiv`` did not check them.
+Equivalence passed for all eleven routed units (``make equiv``, exit 0
+each). The reference of ``atc_frontend`` and of ``atc_mshr`` has an array
+read whose index can pass the end of the array, which reads as x, so those
+two were proved with that x free to take any value (``tools/logs/equiv.txt``
+has the lines of both runs). This is listed in the known issues.
 
 The gate-level run passed (``make gls``): ``smoke`` passed on the
-synthesized 128 KiB slice (389,358 cells), the control outputs were unknown
-for the first 2 cycles of reset and known on every one of the 565 cycles
-after it, and the netlist's outputs matched the RTL copy wherever the RTL
-knew them.
+synthesized 128 KiB slice, the control outputs were unknown for the first 2
+cycles of reset and known on every one of the 1,193 cycles after it, and the
+netlist's outputs matched the RTL copy wherever the RTL knew them.
 
 =======================================  ==============================
 Run                                      Time
 =======================================  ==============================
-Synthesis of the ten units               5.4 minutes of CPU in all
-Layout of the ten units                  23 minutes in all
-Equivalence of the eight routed units    4 minutes in all
+Synthesis of the units                   5.4 minutes of CPU in all (ten)
+Layout of the units                      23 minutes in all (ten)
+Equivalence of the routed units          4 minutes in all (eight)
 Synthesis of the slice for ``make gls``  4.3 minutes of CPU
 Gate-level ``smoke``                     25 seconds
-``make -k pnr`` from a clean build       about 40 minutes
+``make pnr`` from a clean build          49 minutes (eleven units)
 Whole slice up to global route           28 minutes
 Whole slice, detailed route              6 minutes, then it stopped
 =======================================  ==============================
