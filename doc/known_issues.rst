@@ -55,6 +55,15 @@ Weaknesses
   spare (``make synth``), on the MSHR quota path from the reserve registers
   to ``alloc_ok``. Before repair of wide nets the worst slack is -1,716 ps.
   The full slice has not been laid out, only the 128 KiB build unit by unit.
+* Two proofs that the release needs are not written: that every accepted
+  request is answered exactly once and in per-ID order at the slice's
+  ports, and that a line is in at most one way and one MSHR. Both are
+  checked in simulation only (the scoreboard and the bound checkers).
+* The equivalence checker found an array read in ``atc_frontend`` and one
+  in ``atc_mshr`` whose index can pass the end of the array, which reads as
+  x in the RTL. Both routed netlists were proved with that x free. No test
+  has shown such a read steering a result, but the reads have not been
+  traced to a guard.
 * The register unit bench (``dv/unit/regs``) is run by hand, like the other
   unit benches, and not by ``make test``.
 * The replay queue departs from the specification in one case. A replay

@@ -92,27 +92,29 @@ The register map for software is `sw/atc_slc_regs.h`.
 |---|---|---|---|
 | Unloaded read hit, AR handshake to R handshake | at most 10 cycles | 8 cycles | `make test` (`perf_latency`) |
 | R channel busy, all-hit reads from four classes, 20,000 cycles | at least 95% | 100.00% | `make test` (`perf_throughput`) |
-| DRRIP loop over 1.5 times a class's capacity, hits from pass 4 | at least 40% | 43.8% | `make test` (`repl_loop`) |
-| Working set with a 4x scan, working-set hits, SRRIP / DRRIP | at least 85% | 87.5% / 87.2% | `make test` (`repl_scan.*`) |
-| Isolation, protected p99 hit latency with a streamer, one read every 3 cycles | at most 16 cycles | 9 to 11 cycles, equal hit counts | `make test` (`isolation.*_light`) |
-| Isolation, protected p99 hit latency with a streamer, one read every 1.5 cycles | at most 16 cycles | 87 to 119 cycles (missed) | `make test` (`isolation.*`) |
-| RTL line and branch coverage over the test list | at least 90% | 97.1% lines, 99.8% branches, 39 of 39 cover points | `make coverage` |
-| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +57 ps (MSHR install offer to the arbiter's eligibility) | `make synth` |
-| Cells and area, full size | | 389,982 cells, 486,203 um2 | `make synth` |
-| Setup slack at 2.78 ns, 128 KiB build, synthesis estimate | 0 ps or more | +2.7 ps (MSHR poison flag from the tag pipeline) | `make synth-small` |
-| Cells and area, 128 KiB build | | 389,358 cells, 80 macros, 132,635 um2 | `make synth-small` |
-| Layout of the 128 KiB build, unit by unit: every net routed, no router violation | all ten units | 8 of 10 units; `atc_tagpipe` and `atc_learn` end with 1,396 and 777 violations at the fakeregfile_128x64 pins | `make pnr` |
-| Worst slack of the eight routed units, slow corner (WC), setup / hold | 0 ps or more | +215.1 / +12.9 ps (`atc_maint`) | `make pnr` |
-| Worst slack of the eight routed units, fast corner (BC), setup / hold | 0 ps or more | +1,060.6 / +19.8 ps | `make pnr` |
-| Routed netlist equal to its RTL | every routed unit | 8 of 8 proved | `make equiv` |
-| `smoke` on the synthesized 128 KiB slice from unknown state, control outputs known after reset | passes | passes, no unknown control output in 565 cycles | `make gls` |
+| DRRIP loop over 1.5 times a class's capacity, hits from pass 4 | at least 40% | 43.7% | `make test` (`repl_loop`) |
+| The same loop under PDP, hits from pass 4 | none | 66.7% | `make test` (`repl_loop.pdp`) |
+| Working set with a 4x scan, working-set hits, SRRIP / DRRIP | at least 85% | 87.5% / 87.3% | `make test` (`repl_scan.*`) |
+| Isolation at the specified protected load (a read every 3 cycles, through the room bits), p99 from ARVALID to R, LRU / DRRIP / PDP | at most 16 cycles, equal hit counts | 11 cycles behind a read streamer at MSHR maximum 16 or 30, 9 behind a full-line write streamer, equal hit counts | `make test` (`isolation.*_light`) |
+| Isolation at twice that load (a read every 1.5 cycles) | beyond the specified load | reads wait up to 1,056 cycles for their room bit, p99 126 cycles behind the write streamer (listed) | `make test` (`isolation.*`) |
+| RTL line and branch coverage over the test list | at least 90% | 97.9% lines, 99.9% branches, 48 of 48 cover points | `make coverage` |
+| Mutants (deliberate one-line faults, run on copies) | killed or proved equivalent, at most two waived | 47 killed, 1 proved equivalent, 2 waived, of 50 | `make mutants` |
+| Formal proofs | pass | front-end order and holding buffer, write-back buffer order (unbounded and depth 9), R, B and class round-robin bounds, sweep handshake | `make formal` |
+| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +2.4 ps (MSHR quota reserve to `alloc_ok`) | `make synth` |
+| Cells and area, full size | | 434,818 cells, 512,774 um2 | `make synth` |
+| Layout of the 128 KiB build, unit by unit: every net routed, no router violation | all eleven units | all eleven units | `make pnr` |
+| Worst slack of the routed units, slow corner (WC), setup / hold | 0 ps or more | +173.0 / +12.9 ps | `make pnr` |
+| Worst slack of the routed units, fast corner (BC), setup / hold | 0 ps or more | +962.2 / +13.3 ps | `make pnr` |
+| Routed netlist equal to its RTL | every routed unit | 11 of 11 proved | `make pnr` (`make equiv`) |
+| `smoke` on the synthesized 128 KiB slice from unknown state, control outputs known after reset | passes | passes, no unknown control output in 1,193 cycles | `make pnr` (`make gls`) |
 
-The synthesis slack is the tool's estimate including the buffers, wires and
-clock tree that layout will add. Before that repair the worst slack is
--391 ps, because wide nets carry no buffers yet. The 128 KiB build is laid
-out unit by unit, because the whole slice (389,358 cells) did not route (see
-`doc/signoff.rst`). The isolation miss at the
-heavier load is a capacity limit: the protected reads and the streamer's
-lookups and installs together ask for more than one lookup a cycle.
-`make formal` proves the front end's per-ID order structure at four entries
-and checks the write-back buffer's per-line order to depth 5.
+`make synth`, `make pnr` and the Murphi models run outside CI. The synthesis
+slack is the tool's estimate including the buffers, wires and clock tree that
+layout will add; before that repair the worst slack is -1,716 ps, because
+wide nets carry no buffers yet. The 128 KiB build is laid out unit by unit
+from one config and SDC, because the whole slice did not route, and the
+wiring between units is not laid out (see `doc/signoff.rst`). The full-size
+slice is synthesized and timed but not laid out. The isolation miss at the
+heavier load is a capacity limit that the specification states: the
+protected reads and the streamer's lookups and installs together ask for
+more than one lookup a cycle.
