@@ -153,10 +153,17 @@ Second review
      - A bypass MSHR freed outside S3 is matched in S2 by a younger read,
        which then waits on a freed or reused entry.
      - Hang or wrong data
-     - Already handled: every MSHR, also a bypass or failed one, leaves the
-       CAM only through its install in S3, and S3 corrects the younger
-       operation's match. No copy from the write-back buffer exists.
-     - Pipeline model (install correction); MSHR unit testbench
+     - Every MSHR, also a bypass or failed one, leaves the CAM only through
+       its install in S3, and S3 corrects the younger operation's match.
+       With copies from the write-back buffer the same case arises for a
+       buffer entry: an entry is freed only after its B, with no copy
+       outstanding and no lookup in S2 or S3 that missed in the tags and
+       matched it, and its release shows in the cycle it leaves the CAM.
+     - Pipeline model (install correction); MSHR unit testbench; buffer
+       checker assertions and the buffer proof (``formal.wbb.prove``, copy
+       and release rules); ``wbb_copy_poll``, ``second_review_wbb_pair`` and
+       ``random_multi.room*`` (copies under small caps with memory holding
+       B)
    * - 3
      - Two partial writes three cycles apart: the first is being queued from
        D4 while the second looks up the queue in D1, misses it, and merges
