@@ -441,19 +441,20 @@ stops teaching what it should fails as well:
   for one class and for two classes, and the learned PD must take at least
   three values.
 
-The loop figures below come from the list's seeds at SET_W 7. They were
-measured on an RTL that still had the four-entry sampler. In the
-``repl_loop`` runs every lookup matched the scoreboard, and the ``pdp_loop``
-figures are the model's, which the RTL must match lookup by lookup.
+The loop figures below come from the list's seeds at SET_W 7, measured by
+``make test`` on the integrated RTL with the 16-slot sampler. In the
+``repl_loop`` runs every lookup matched the scoreboard, and in the
+``pdp_loop`` runs every lookup matched the model and ``PDP_PD`` read the
+loop length.
 
 ==================  ========================================  ===============
 Test                Loop                                      Hits
 ==================  ========================================  ===============
-repl_loop           DRRIP, 1.5 times 8 ways, from pass 4      43.8 %
+repl_loop           DRRIP, 1.5 times 8 ways, from pass 4      43.7 %
 repl_loop.pdp       PDP, 1.5 times 8 ways, from pass 4        66.7 %
 pdp_loop.lines12    PDP, 12 lines per set, 16 ways            100 %
-pdp_loop.lines24    PDP, 24 lines per set, 16 ways            23.1 %
-pdp_loop.lines40    PDP, 40 lines per set, 16 ways            7.9 %
+pdp_loop.lines24    PDP, 24 lines per set, 16 ways            23.3 %
+pdp_loop.lines40    PDP, 40 lines per set, 16 ways            7.6 %
 ==================  ========================================  ===============
 
 The ``pdp_loop`` figures cover the two passes after the PD was learned. At
