@@ -435,6 +435,10 @@ def main():
     for state, _ in results.values():
         counts[state] = counts.get(state, 0) + 1
     say("mutants: " + ", ".join("%d %s" % (count, state) for state, count in sorted(counts.items())))
+    settled = ["%s %s" % (row["id"], row["state"]) for row in rows
+               if results.get(row["id"], (None, None))[0] == "survived" and row["state"] in SETTLED]
+    if settled:
+        say("mutants: survivors accepted by the table: " + ", ".join(settled))
     say("mutants: %s in %.0f s" % ("FAILED" if failed else "passed", time.time() - started))
     return 1 if failed else 0
 
