@@ -64,7 +64,7 @@ module atc_slc #(
     input  wire         s_axi_bready,
     output wire [  7:0] s_axi_bid,
     output wire [  1:0] s_axi_bresp,
-    // Per-class room for a new read or write in the next cycle
+    // Per-class room: a read or write of the class presented now enters a tracker
     output wire [ 15:0] s_axi_arroom,
     output wire [ 15:0] s_axi_awroom,
 
