@@ -266,11 +266,20 @@ when its lookup finally completes.
   MSHR complete without waiting.
 * A freed MSHR goes to the oldest waiting miss of its class that needs one
   before any later miss of that class takes it.
-* Requests waiting because their class is at its MSHR maximum or its
-  write-back cap occupy at most four of the eight entries. When a request
-  finds no entry it may use, it goes back to the head of its class's queue,
-  and that class issues no new request until its own MSHR or buffer count
-  drops or a replay entry it may use frees. Other classes keep issuing.
+* Requests that start to wait because their class is at its MSHR maximum
+  or its write-back cap occupy at most four of the eight entries. When a
+  request finds no entry it may use, it goes back to the head of its
+  class's queue, and that class issues no new request until its own MSHR or
+  buffer count drops or a replay entry it may use frees. Other classes keep
+  issuing.
+* A request that already waits keeps its entry when a later lookup finds
+  its class at a limit, so that the requests waiting behind it on its line
+  keep their order. If the four limit entries are taken, it waits first
+  for one of them to free, and no request starts to wait for a class limit
+  meanwhile. Every entry therefore leaves as MSHRs and buffer entries of
+  its own class free, but while such requests hold entries, a request of
+  another class that must wait can find the queue full and go back to its
+  class queue.
 
 Victim choice
 ~~~~~~~~~~~~~
