@@ -18,7 +18,8 @@ module atc_cover #(
     input logic        s3_park,
     input logic [ 2:0] s3_park_reason,
     input logic        s3_replay,
-    input logic        s3_copy
+    input logic        s3_copy,
+    input logic        rpq_room_waiting
 );
 
   localparam logic [2:0] OP_READ = 3'd0;
@@ -148,6 +149,13 @@ module atc_cover #(
   cov_class_14: cover property (@(posedge clk) disable iff (!rst_n) lookup_now && s3_cls == 4'd14);
   cov_class_15: cover property (@(posedge clk) disable iff (!rst_n) lookup_now && s3_cls == 4'd15);
 
+
+  // A waiting request met its class limit with the limit part full, and later moved on
+  cov_replay_room: cover property (@(posedge clk) disable iff (!rst_n) $fell(rpq_room_waiting));
+
 endmodule
 
-bind atc_slc atc_cover #(.SET_W(SET_W)) u_cover (.*);
+bind atc_slc atc_cover #(.SET_W(SET_W)) u_cover (
+    .rpq_room_waiting(u_replay.room_waiting),
+    .*
+);
