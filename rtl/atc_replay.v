@@ -1,9 +1,10 @@
 // Replay queue. A lookup that cannot complete in S3 parks here with its
 // reason, and we offer it back to the arbiter once that reason has cleared.
 // An entry keeps its slot and its age until a replay passes S3 without
-// parking again, and parks for a class's own limits hold at most four
-// entries. We also keep, per class, what a request that went back to its
-// class queue waits for, and release the class when that clears.
+// parking again, and a new park for a class's own limits is taken only
+// while fewer than four entries wait on limits. We also keep, per class,
+// what a request that went back to its class queue waits for, and release
+// the class when that clears.
 
 module atc_replay (
     input wire clk,
@@ -59,11 +60,6 @@ module atc_replay (
   /* verilator lint_off UNUSEDPARAM */
   `include "atc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  // A replayed request that needs a limit park while the limit part is full
-  // keeps its slot under this reason and waits for room there, so that the
-  // requests behind it on its line keep their order.
-  localparam [PARK_W-1:0] PARK_ROOM = 3'd5;
 
   // What a returned request waits for
   localparam HOLD_W = 2;
@@ -125,11 +121,9 @@ module atc_replay (
   // Decoded state
   reg     [REPLAY_ENTRIES-1:0] is_mshr;
   reg     [REPLAY_ENTRIES-1:0] is_wbb_cap;
-  reg     [REPLAY_ENTRIES-1:0] is_room;
   reg     [REPLAY_ENTRIES-1:0] is_limit;
   reg     [   LIMIT_CNT_W-1:0] limit_count;
   wire                         limit_below;
-  wire                         room_waiting;
   reg     [REPLAY_ENTRIES-1:0] wake;
   reg     [REPLAY_ENTRIES-1:0] ready;
   reg     [REPLAY_ENTRIES-1:0] pick;
@@ -145,9 +139,6 @@ module atc_replay (
   wire                         returns;
   wire                         install_done;
   wire    [         RPQ_W-1:0] park_slot;
-  reg                          reason_limit;
-  reg                          keep_limit;
-  reg     [        PARK_W-1:0] reason_stored;
   reg     [        HOLD_W-1:0] hold_kind;
   wire                         limit_slot;
 
@@ -156,7 +147,6 @@ module atc_replay (
     for (i = 0; i < REPLAY_ENTRIES; i = i + 1) begin
       is_mshr[i]    = valid_reg[i] && (reason_reg[i] == PARK_MSHR);
       is_wbb_cap[i] = valid_reg[i] && (reason_reg[i] == PARK_WBB_CAP);
-      is_room[i]    = valid_reg[i] && (reason_reg[i] == PARK_ROOM);
     end
     is_limit    = is_mshr | is_wbb_cap;
     limit_count = {LIMIT_CNT_W{1'b0}};
@@ -165,10 +155,13 @@ module atc_replay (
     end
   end
 
+  // A replay that meets its class limit keeps its entry and waits on the
+  // limit even when four entries wait already, so that the requests behind
+  // it on its line keep their order. Up to eight entries can then wait on
+  // limits, and no new limit park is taken until fewer than four do.
   assign limit_below = limit_count < RPQ_LIMIT_ENTRIES[LIMIT_CNT_W-1:0];
-  assign room_waiting = |is_room;
-  assign rpq_limit_room = limit_below && !room_waiting;
-  assign limit_slot = rpq_free_valid && rpq_limit_room;
+  assign rpq_limit_room = limit_below;
+  assign limit_slot = rpq_free_valid && limit_below;
 
   // Lowest free entry
   always @* begin
@@ -215,9 +208,6 @@ module atc_replay (
         end
         PARK_LINE: begin
           wake[i] = !(|(line_wait_reg[i] & valid_reg));
-        end
-        PARK_ROOM: begin
-          wake[i] = limit_below;
         end
         default: begin
           wake[i] = woken_reg[i];
@@ -276,14 +266,8 @@ module atc_replay (
   assign install_done = s3_valid && (s3_kind == KIND_INSTALL);
   assign park_slot = s3_replay ? s3_rpq_idx : rpq_free_idx;
 
-  // A new park for a limit was only allowed with room in the limit part.
-  // A replay keeps its limit slot, or takes one if there is room, and
-  // otherwise waits for room.
+  // What a returned request waits for
   always @* begin
-    reason_limit = (s3_park_reason == PARK_MSHR) || (s3_park_reason == PARK_WBB_CAP);
-    keep_limit = !s3_replay || is_limit[s3_rpq_idx] ||
-        (limit_below && (is_room[s3_rpq_idx] || !room_waiting));
-    reason_stored = (reason_limit && !keep_limit) ? PARK_ROOM : s3_park_reason;
     case (s3_park_reason)
       PARK_MSHR: hold_kind = HOLD_MSHR;
       PARK_WBB_CAP: hold_kind = HOLD_WBB;
@@ -331,7 +315,7 @@ module atc_replay (
     if (parks) begin
       valid_next[park_slot] = 1'b1;
       inflight_next[park_slot] = 1'b0;
-      reason_next[park_slot] = reason_stored;
+      reason_next[park_slot] = s3_park_reason;
       arg_next[park_slot] = s3_park_arg;
       woken_next[park_slot]     = (s3_park_reason == PARK_WBB_PARTIAL) &&
           !wbb_valid[s3_park_arg[WBB_W-1:0]];

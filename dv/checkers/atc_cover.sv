@@ -19,7 +19,7 @@ module atc_cover #(
     input logic [ 2:0] s3_park_reason,
     input logic        s3_replay,
     input logic        s3_copy,
-    input logic        rpq_room_waiting
+    input logic [ 3:0] rpq_limit_count
 );
 
   localparam logic [2:0] OP_READ = 3'd0;
@@ -150,12 +150,12 @@ module atc_cover #(
   cov_class_15: cover property (@(posedge clk) disable iff (!rst_n) lookup_now && s3_cls == 4'd15);
 
 
-  // A waiting request met its class limit with the limit part full, and later moved on
-  cov_replay_room: cover property (@(posedge clk) disable iff (!rst_n) $fell(rpq_room_waiting));
+  // A waiting request met its class limit while four entries waited on limits
+  cov_replay_room: cover property (@(posedge clk) disable iff (!rst_n) rpq_limit_count > 4'd4);
 
 endmodule
 
 bind atc_slc atc_cover #(.SET_W(SET_W)) u_cover (
-    .rpq_room_waiting(u_replay.room_waiting),
+    .rpq_limit_count(u_replay.limit_count),
     .*
 );

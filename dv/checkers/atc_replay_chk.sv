@@ -104,8 +104,12 @@ module atc_replay_chk #(
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) parks && !s3_replay |-> !(&valid_reg));
 
+  // A new request starts a limit wait only while fewer than four entries
+  // wait on limits; replays that meet a limit may take the count to eight.
   a_limit_part :
-  assert property (@(posedge clk) disable iff (!rst_n) limit_count <= RPQ_LIMIT_ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parks && !s3_replay && (s3_park_reason == PARK_MSHR || s3_park_reason == PARK_WBB_CAP)
+      |-> limit_count < RPQ_LIMIT_ENTRIES);
 
   a_limit_count :
   assert property (@(posedge clk) disable iff (!rst_n) limit_count == limit_entries);
