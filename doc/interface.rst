@@ -274,12 +274,10 @@ when its lookup finally completes.
   issuing.
 * A request that already waits keeps its entry when a later lookup finds
   its class at a limit, so that the requests waiting behind it on its line
-  keep their order. If the four limit entries are taken, it waits first
-  for one of them to free, and no request starts to wait for a class limit
-  meanwhile. Every entry therefore leaves as MSHRs and buffer entries of
-  its own class free, but while such requests hold entries, a request of
-  another class that must wait can find the queue full and go back to its
-  class queue.
+  keep their order. From then on it waits for that limit like any other
+  request, even when four entries wait on limits already, so up to eight
+  entries can wait on class limits. No request starts to wait for a class
+  limit while four or more entries do.
 
 Victim choice
 ~~~~~~~~~~~~~

@@ -66,15 +66,10 @@ Weaknesses
   traced to a guard.
 * The register unit bench (``dv/unit/regs``) is run by hand, like the other
   unit benches, and not by ``make test``.
-* The replay queue departs from the specification in one case. A replay
-  that needs a limit park while the limit part of the queue is full keeps
-  its entry, uncounted in the limit part, instead of going back to its class
-  queue, so that the requests parked behind it on its line keep their order.
-  Up to eight entries can then wait on class limits, where the
-  specification allows four. Other classes still make progress, because
-  those entries leave as their own class's MSHRs and buffer entries free,
-  but a request of another class that must park may find the queue full and
-  go back to its class queue meanwhile.
+* While a waiting request of one class that met its class limit keeps its
+  entry, up to eight entries can wait on class limits (the specification
+  allows it, so that per-line order holds). A request of another class that
+  must wait can then find the queue full and go back to its class queue.
 * The tag pipeline testbench models the replay queue at the level of parks,
   replays and leaves. Wake-ups, the arbiter's replay turn and the class
   release are checked only by the bound assertions in top-level tests.

@@ -41,7 +41,7 @@ Module             Owns
 ``atc_maint``      maintenance commands: one lookup per line, retries of
                    lines that wait, the done rule
 ``atc_replay``     replay queue (8): parked requests, their reasons and
-                   wake-ups, per-line order, the limit part of four entries
+                   wake-ups, per-line order, the limit part
 ``atc_learn``      DRRIP selectors, class LFSRs, PDP sampler, histograms and
                    protecting distances
 =================  ===============================================================
@@ -284,7 +284,6 @@ Reason                  The entry is ready when
                         in some cycle since the park
 ``PARK_BYPASS_WRITE``   the install of its MSHR has passed S3
 ``PARK_LINE``           every entry it waits behind has left
-``PARK_ROOM``           the limit part is below four entries
 ======================  =======================================================
 
 The two event reasons are kept in a sticky bit. A buffer entry cannot be taken
@@ -297,22 +296,26 @@ its returned or new requests. The entry is marked in flight, and the class's
 offer is dropped for one cycle because it was built before the grant. A grant
 reaches S3 three cycles later with ``s3_replay``.
 
-Entries parked with ``PARK_MSHR`` or ``PARK_WBB_CAP`` form the limit part,
-which holds at most four entries. A new request that needs a limit park while
-the limit part is full, or any park while all eight entries are taken, goes
-back to its class queue. We keep the reason of that return per class and
+Entries parked with ``PARK_MSHR`` or ``PARK_WBB_CAP`` form the limit part.
+A new request parks there only while it holds fewer than four entries. A new
+request that needs a limit park while the limit part holds four or more, or
+any park while all eight entries are taken, goes back to its class queue. We keep the reason of that return per class and
 release the class with ``rpq_release`` as a level:
 
 * ``PARK_MSHR``: the class may allocate a free MSHR and has no entry waiting
-  for one, or the limit part and the queue have room.
+  for one, or the limit part holds fewer than four entries and the queue has
+  room.
 * ``PARK_WBB_CAP``: the same with the buffer.
 * Any other reason: an entry is free.
 
-A replay may find its class at a limit while the limit part is full, for
-example a read that waited behind its line and now needs an MSHR. Going back
-to the class queue would let the requests parked behind it on its line pass
-it, so it keeps its entry with the internal reason ``PARK_ROOM`` and is not
-counted in the limit part. New limit parks wait while such an entry exists.
+A replay may find its class at a limit while four entries already wait on
+limits, for example a read that waited behind its line and now needs an
+MSHR. Going back to the class queue would let the requests parked behind it
+on its line pass it, so it keeps its entry with the limit reason and is
+counted with the others. The count can then reach eight, and new limit parks
+wait until it is below four again. Because every entry that waits for an
+MSHR carries ``PARK_MSHR``, the oldest-first wake-up above holds for these
+entries too.
 
 For example, class 2 runs at its MSHR maximum. Its miss A parks with
 ``PARK_MSHR``, a read B of the line of A parks behind it with ``PARK_LINE``,
