@@ -37,7 +37,7 @@ Mutants
 -------
 
 Every mutant in the runs is killed or proved equivalent, apart from the two
-waived with their reasons in ``doc/mutants.rst`` (m33 and m44).
+waived with its reason in ``doc/mutants.rst`` (m33).
 
 Features not built yet
 ----------------------

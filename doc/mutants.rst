@@ -161,8 +161,10 @@ the holding buffer, the tracker quotas, the quota and counter registers,
 the replay queue, the tag decision, the three learning unit files and the
 maintenance engine. Each got one control and one datapath line, except the
 counter registers (one control line, having no datapath line) and the
-replay queue (one control and two datapath lines). The 50 rows in the runs
-are 25 control and 25 datapath lines. The table keeps the drawn line
+replay queue (one control and two datapath lines). When the limit rule of
+the replay queue changed, the line of m44 left the RTL, and m56 was drawn
+from the same file to replace it. The 50 rows in the runs are 25 control and
+25 datapath lines. The table keeps the drawn line
 numbers, and the note of each row gives the line it was found on.
 
 The recorded run is ``make mutants JOBS=4 MUTANT_ARGS=--record`` at commit
@@ -171,12 +173,13 @@ The recorded run is ``make mutants JOBS=4 MUTANT_ARGS=--record`` at commit
 =============  ======================================================
 Result         Rows
 =============  ======================================================
-killed         47
+killed         48
 equivalent     m04
-waived         m33, m44
-gone           m03, m05, m14, m16, m20
+waived         m33
+gone           m03, m05, m14, m16, m20, m44
 =============  ======================================================
 
+m56 was run alone at commit 648dec7 and is killed by the cycle watchdog.
 m51 survived the recorded run and was killed afterwards by a new test (see
 below), run alone at commit 897aa0f. The seeds of
 ``ecc_clean`` and ``random_multi.all_classes`` changed in a later merge, so
@@ -237,13 +240,6 @@ m33 (``atc_tagpipe.v``)
    for a parked or returned read or write, where both texts give the same
    reason. A proof would need the tag pipeline and the replay queue
    together, and was not written.
-
-m44 (``atc_replay.v``)
-   A park for the MSHR or write-back limit is stored as waiting for room.
-   It is then woken when room frees rather than when its limit frees, and
-   parks again if the limit still holds. Results and order are unchanged,
-   only retries are added, and the specification sets no bound on them. It
-   survived every replay, room and random test in the list.
 
 m51 (``atc_learn_hist.v``)
    The recording total of a histogram restarts at all ones instead of zero
@@ -574,7 +570,7 @@ Table
      - ``reason_stored = (reason_limit && !keep_limit) ? PARK_ROOM : s3_park_reason;``
      - ``reason_stored = (reason_limit || !keep_limit) ? PARK_ROOM : s3_park_reason;``
      - replay_release_park
-     - waived
+     - gone
    * - m45
      - datapath
      - ``atc_replay.v:259``
@@ -651,4 +647,11 @@ Table
      - ``owed_next = owed_reg & ~done_mask;``
      - ``owed_next = owed_reg & done_mask;``
      - maint_range
+     - killed
+   * - m56
+     - datapath
+     - ``atc_replay.v:225``
+     - ``offer_next       = {CLASSES{1'b0}};``
+     - ``offer_next       = {CLASSES{1'b1}};``
+     - replay_release_park
      - killed

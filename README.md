@@ -98,7 +98,7 @@ The register map for software is `sw/atc_slc_regs.h`.
 | Isolation at the specified protected load (a read every 3 cycles, through the room bits), p99 from ARVALID to R, LRU / DRRIP / PDP | at most 16 cycles, equal hit counts | 11 cycles behind a read streamer at MSHR maximum 16 or 30, 9 behind a full-line write streamer, equal hit counts | `make test` (`isolation.*_light`) |
 | Isolation at twice that load (a read every 1.5 cycles) | beyond the specified load | reads wait up to 1,056 cycles for their room bit, p99 126 cycles behind the write streamer (listed) | `make test` (`isolation.*`) |
 | RTL line and branch coverage over the test list | at least 90% | 97.9% lines, 99.9% branches, 48 of 48 cover points | `make coverage` |
-| Mutants (deliberate one-line faults, run on copies) | killed or proved equivalent, at most two waived | 47 killed, 1 proved equivalent, 2 waived, of 50 | `make mutants` |
+| Mutants (deliberate one-line faults, run on copies) | killed or proved equivalent, at most two waived | 48 killed, 1 proved equivalent, 1 waived, of 50 | `make mutants` |
 | Formal proofs | pass | front-end order and holding buffer, write-back buffer order (unbounded and depth 9), R, B and class round-robin bounds, sweep handshake | `make formal` |
 | Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +2.4 ps (MSHR quota reserve to `alloc_ok`) | `make synth` |
 | Cells and area, full size | | 434,818 cells, 512,774 um2 | `make synth` |
