@@ -36,7 +36,7 @@ their room bit, and behind the write streamer the p99 from ARVALID reaches
 Mutants
 -------
 
-Every mutant in the runs is killed or proved equivalent, apart from the two
+Every mutant in the runs is killed or proved equivalent, apart from one
 waived with its reason in ``doc/mutants.rst`` (m33).
 
 Features not built yet
