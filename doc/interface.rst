@@ -264,14 +264,18 @@ when its lookup finally completes.
 * Later requests of the same class to other lines, and every other class,
   proceed meanwhile. In particular, later hits of a class that waits for an
   MSHR complete without waiting.
-* A freed MSHR goes to the oldest waiting miss of its class that needs one
-  before any later miss of that class takes it.
-* Requests that start to wait because their class is at its MSHR maximum
-  or its write-back cap occupy at most four of the eight entries. When a
-  request finds no entry it may use, it goes back to the head of its
-  class's queue, and that class issues no new request until its own MSHR or
-  buffer count drops or a replay entry it may use frees. Other classes keep
-  issuing.
+* A freed MSHR goes to the oldest waiting request of its class that needs
+  one before any later request of that class takes it, and the same holds
+  for write-back buffer entries. A request that needs both (a miss whose
+  victim is dirty) keeps its claim on each while it waits for the other, so
+  later requests of its class take neither before it.
+* One class occupies at most four of the eight entries, and requests that
+  start to wait because their class is at its MSHR maximum or its
+  write-back cap occupy at most four of them. When a request finds no entry
+  it may use, it goes back to the head of its class's queue, and that class
+  issues no new request until its own MSHR or buffer count drops or a
+  replay entry it may use frees. Other classes keep issuing, and with one
+  class streaming misses, every other class finds four entries free.
 * A request that already waits keeps its entry when a later lookup finds
   its class at a limit, so that the requests waiting behind it on its line
   keep their order. From then on it waits for that limit like any other
