@@ -274,8 +274,8 @@ when its lookup finally completes.
   write-back cap occupy at most four of them. When a request finds no entry
   it may use, it goes back to the head of its class's queue, and that class
   issues no new request until its own MSHR or buffer count drops or a
-  replay entry it may use frees. Other classes keep issuing, and with one
-  class streaming misses, every other class finds four entries free.
+  replay entry it may use frees. Other classes keep issuing, and one class
+  streaming misses leaves at least four entries to the others.
 * A request that already waits keeps its entry when a later lookup finds
   its class at a limit, so that the requests waiting behind it on its line
   keep their order. From then on it waits for that limit like any other
