@@ -34,7 +34,8 @@ Memory controller      Answers fetches out of order after 20 to 200 cycles
                        different IDs, and applies write-backs to the model's
                        memory image. It can answer chosen lines with SLVERR
                        on a fetch or on a write-back, and can hold every B
-                       (B-stall mode).
+                       (B-stall mode), or the fill or the B of chosen
+                       lines until the test lets them go.
 APB driver             Plain setup and access phases, back to back.
 Lookup trace monitor   Reads ``s3_*`` inside the DUT by hierarchical
                        reference, passes every event to the scoreboard and,

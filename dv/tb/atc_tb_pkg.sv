@@ -699,6 +699,9 @@ package atc_tb_pkg;
     int awready_rate;
     int wready_rate;
     bit b_stall;
+    // Lines whose fill data or write-back B the test holds back
+    bit fetch_held[bit [47:0]];
+    bit b_held[bit [47:0]];
     int fetch_errors[bit [47:0]];
     int write_errors[bit [47:0]];
 
@@ -751,6 +754,8 @@ package atc_tb_pkg;
       foreach (wb_busy[i]) wb_busy[i] = 0;
       fetch_current = -1;
       wb_current = -1;
+      fetch_held.delete();
+      b_held.delete();
       fetch_outstanding = 0;
       wb_outstanding = 0;
       aw_order.delete();
@@ -884,7 +889,9 @@ package atc_tb_pkg;
     function void pick_fetch();
       int ready[$];
       for (int i = 0; i < 32; i++)
-      if (fetch_busy[i] && fetch_due[i] <= env.cycle && fetch_beat[i] < 2) ready.push_back(i);
+      if (fetch_busy[i] && fetch_due[i] <= env.cycle && fetch_beat[i] < 2 &&
+          !fetch_held.exists(fetch_addr[i]))
+        ready.push_back(i);
       if (ready.size() == 0) begin
         vif.m_axi_rvalid <= 0;
         return;
@@ -953,7 +960,8 @@ package atc_tb_pkg;
         return;
       end
       for (int i = 0; i < 16; i++)
-      if (wb_busy[i] && wb_data_done[i] && wb_due[i] <= env.cycle) ready.push_back(i);
+      if (wb_busy[i] && wb_data_done[i] && wb_due[i] <= env.cycle && !b_held.exists(wb_addr[i]))
+        ready.push_back(i);
       if (ready.size() == 0) begin
         vif.m_axi_bvalid <= 0;
         return;
