@@ -191,6 +191,8 @@ Plusarg            Meaning
 ``+PGAP_MAX``      Most cycles between protected reads (default 4)
 ``+PREADS``        Protected reads per phase (default 2000)
 ``+ROUNDS``        Rounds of a directed test
+``+LIMIT_FIRST``   1 makes the ``replay_room_*`` tests free a limit entry
+                   before the waiting request's own class
 ``+SEED``          Random seed
 ``+WATCHDOG``      Watchdog limit in cycles
 ``+VERBOSE``       Log every request, response, lookup and memory transfer
@@ -401,6 +403,34 @@ random_multi.room*                Random traffic on few sets and lines with
                                   small tracker, MSHR and buffer quotas and
                                   memory holding B, in interconnect mode and
                                   with the room bits ignored
+replay_room_mshr                  A read R1 waits for a buffer entry that
+                                  holds only a bypassed write, and a read R2
+                                  and a write W2 of another class wait behind
+                                  it. Four classes at MSHR maximum 1 fill the
+                                  four limit entries, so when the entry gets
+                                  its B, R1 finds its own class at maximum 1
+                                  with the limit part full. R1 must keep its
+                                  entry: R1, R2 and W2 complete their lookups
+                                  in that order, R1 and R2 return the line
+                                  without W2's bytes (their bypass MSHR keeps
+                                  W2 from merging), and they complete after
+                                  one limit class is released while the other
+                                  three and a fifth class at its maximum stay
+                                  held. R1's class is released first, and its
+                                  freed MSHR must go to R1, not to a newer
+                                  miss of the class. A further class's hits
+                                  (at most 16 cycles) and misses complete
+                                  throughout. Fails on the RTL (see Known
+                                  issues)
+replay_room_mshr.limit_first      The same, with a limit entry freed first:
+                                  R1 must take it ahead of a newer limit
+                                  request of another class, and complete
+                                  once its own class frees
+replay_room_wb_cap                The same at WB_CAP 1, with bypassed writes
+                                  as the limit requests and R1 a bypassed
+                                  write, whose bytes R2 must return
+replay_room_wb_cap.limit_first    The write-back cap case with a limit entry
+                                  freed first
 ================================  ============================================
 
 PDP learning
