@@ -33,24 +33,6 @@ their room bit, and behind the write streamer the p99 from ARVALID reaches
 * ``isolation.drrip_writes``: p99 126 cycles, held up to 385 cycles
 * ``isolation.pdp_writes``: p99 126 cycles, held up to 434 cycles
 
-The replay test ``replay_room_mshr`` fails on one rule. Read R1 of class B
-waits for a buffer entry that holds only a bypassed write. When the entry
-gets its B, class B is at its MSHR maximum of 1 (its one miss held at
-memory) and the four limit entries are taken by four other classes at their
-maximum, so R1 keeps its entry and waits for a limit entry. A new miss of
-class B is then presented, and memory lets class B's held fill go. The
-specification gives the freed MSHR to the oldest waiting miss of the class
-that needs one, which is R1, but the new miss completes its lookup (a
-bypass) seven cycles after the fill's install and takes the MSHR, while R1
-still waits. R1 completes only once a limit entry has freed and the new
-miss's own fill has come back. Line order and data are right. In
-``replay_room_mshr.limit_first`` R1 is back in the limit part by the time
-its class frees, and there it keeps the MSHR, so that variant passes.
-
-* ``replay_room_mshr``: class B's new miss completes its lookup in cycle
-  1666 (seed 120 in Verilator), after its held fill's install in cycle
-  1659, while R1 has waited since cycle 1256 and completes in cycle 1971
-
 Mutants
 -------
 

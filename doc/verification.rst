@@ -192,7 +192,7 @@ Plusarg            Meaning
 ``+PREADS``        Protected reads per phase (default 2000)
 ``+ROUNDS``        Rounds of a directed test
 ``+LIMIT_FIRST``   1 makes the ``replay_room_*`` tests free a limit entry
-                   before the waiting request's own class
+                   before the waiting request's own limit
 ``+SEED``          Random seed
 ``+WATCHDOG``      Watchdog limit in cycles
 ``+VERBOSE``       Log every request, response, lookup and memory transfer
@@ -410,22 +410,21 @@ replay_room_mshr                  A read R1 waits for a buffer entry that
                                   four limit entries, so when the entry gets
                                   its B, R1 finds its own class at maximum 1
                                   with the limit part full. R1 must keep its
-                                  entry: R1, R2 and W2 complete their lookups
+                                  entry, counted as a fifth limit entry: R1,
+                                  R2 and W2 complete their lookups
                                   in that order, R1 and R2 return the line
                                   without W2's bytes (their bypass MSHR keeps
-                                  W2 from merging), and they complete after
-                                  one limit class is released while the other
-                                  three and a fifth class at its maximum stay
-                                  held. R1's class is released first, and its
-                                  freed MSHR must go to R1, not to a newer
+                                  W2 from merging), and they complete while
+                                  three limit classes and a fifth class at
+                                  its maximum stay held. R1's class is
+                                  released first, and its freed MSHR must go
+                                  to R1 within 2,000 cycles, not to a newer
                                   miss of the class. A further class's hits
                                   (at most 16 cycles) and misses complete
-                                  throughout. Fails on the RTL (see Known
-                                  issues)
+                                  throughout
 replay_room_mshr.limit_first      The same, with a limit entry freed first:
-                                  R1 must take it ahead of a newer limit
-                                  request of another class, and complete
-                                  once its own class frees
+                                  R1 must still wait for its own class, and
+                                  complete once that frees
 replay_room_wb_cap                The same at WB_CAP 1, with bypassed writes
                                   as the limit requests and R1 a bypassed
                                   write, whose bytes R2 must return

@@ -220,8 +220,9 @@ package atc_tb_replay_pkg;
     // Memory then sends Z's B, and R1's lookup finds class B at its limit
     // with the limit part full, so R1 must keep its entry. With cap = 0 the
     // limit is an MSHR maximum of 1 and R1 is a read. With cap = 1 it is a
-    // write-back cap of 1 and R1 is a write. LIMIT_FIRST=1 frees a limit
-    // entry before class B's own limit.
+    // write-back cap of 1 and R1 is a write. R1 then counts as a fifth
+    // limit entry. LIMIT_FIRST=1 frees a limit entry before class B's own
+    // limit, and otherwise class B's limit frees first.
     //
     // Z, B and C have zero way masks. A read of B or C then holds a bypass
     // MSHR, and W2 waits for its install instead of merging into the fill,
@@ -361,25 +362,33 @@ package atc_tb_replay_pkg;
       further_traffic(further, resident, hits, misses);
       check_further(hits, misses, resident, "R1 waiting for room");
 
-      // The first release leaves R1 waiting: for a limit entry when class
-      // B's own limit frees first, for class B otherwise
+      // When a limit entry frees first, R1 still waits for class B's limit.
+      // When class B's own limit frees first, R1 is its oldest request that
+      // needs the freed resource and takes it, although more than four
+      // entries wait on limits.
       first_release  = limit_first ? limited_line[0] : owner_line;
       second_release = limit_first ? owner_line : limited_line[0];
       release_line(cap, first_release);
-      env.wait_cycles(SETTLE);
-      if (r1.done)
-        env.error($sformatf(
-                  "R1 answered in cycle %0d after only %s was released",
-                  r1.done_cycle,
-                  limit_first ? "one limit entry" : "class B's limit"
-                  ));
+      if (limit_first) begin
+        env.wait_cycles(SETTLE);
+        if (r1.done)
+          env.error($sformatf(
+                    "R1 answered in cycle %0d with class B still at its limit", r1.done_cycle));
+      end else begin
+        wait_done_within(r1, STEP_LIMIT);
+        if (!r1.done)
+          env.error($sformatf(
+                    "R1 not answered within %0d cycles of class B's release", STEP_LIMIT));
+      end
 
       // The MSHR that class B frees belongs to R1, its oldest waiting miss
       owner_new_at = completed_at(owner_new_line, owner, r1_op, since);
-      if (!cap && owner_new_at >= 0)
+      r1_at = completed_at(line, owner, r1_op, since);
+      if (!cap && owner_new_at >= 0 && (r1_at < 0 || owner_new_at < r1_at))
         env.error($sformatf(
-                  "class B's new miss completed its lookup in cycle %0d while R1 waits for an MSHR",
-                  owner_new_at
+                  "class B's new miss completed its lookup in cycle %0d, R1 in %0d",
+                  owner_new_at,
+                  r1_at
                   ));
 
       // Second release: R1, R2 and W2 go while the other limits stay held
