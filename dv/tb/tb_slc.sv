@@ -13,6 +13,7 @@ module tb_slc #(
   import atc_tb_maint_pkg::*;
   import atc_tb_room_pkg::*;
   import atc_tb_error_pkg::*;
+  import atc_tb_replay_claim_pkg::*;
 
   logic clk = 1'b0;
 
@@ -130,7 +131,7 @@ module tb_slc #(
   assign bus.s3_inst_resp = dut.s3_inst_resp;
 
   atc_env env;
-  atc_error_tests tests;
+  atc_replay_claim_tests tests;
 
   initial begin
     string name;
