@@ -33,6 +33,25 @@ their room bit, and behind the write streamer the p99 from ARVALID reaches
 * ``isolation.drrip_writes``: p99 126 cycles, held up to 385 cycles
 * ``isolation.pdp_writes``: p99 126 cycles, held up to 434 cycles
 
+The two replay queue tests below check rules that the Interface
+specification added for the replay queue (claims on both resources of a
+waiting miss, and four entries a class). The RTL does not meet them yet.
+
+* ``replay_dual_claim``: a read whose victim is dirty, sent while its class
+  copies at MSHR MAX 2 and WB_CAP 1, is answered 12,624, 7,052 and 1,508
+  cycles after acceptance in the three rounds of seed 120 (bound 1,210).
+  While it waits, later requests of its class take an MSHR or the buffer
+  entry (162 of them in the first round), and later requests are answered
+  long before it.
+* ``replay_class_share``: with the streaming class at MSHR MAX 2 and four
+  reads of the other class parked behind a held bypassed write, the fourth
+  parked read is not looked up until the streamer frees an MSHR, and that
+  class's hits wait behind it for up to 46, 79 and 159 cycles in the three
+  rounds of seed 121 (limit 16). That class found fewer than the four
+  entries the streamer must leave it. With one parked read
+  (``replay_class_share.one_waiter``) the hits take at most 11 cycles and
+  the test passes.
+
 Mutants
 -------
 

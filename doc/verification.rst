@@ -388,6 +388,35 @@ replay_release_park               Design review row 13: buffer cap 1 and MSHR
                                   memory latencies, so parks and releases
                                   meet; a watchdog of 3000 cycles catches a
                                   lost wake-up
+replay_dual_claim                 A class at MSHR MAX 2 and WB_CAP 1 with a
+                                  one-way mask copies lines: reads that evict
+                                  clean lines and full-line writes that evict
+                                  dirty ones, with memory latency 150 to 250
+                                  cycles. Three times during the copy a read
+                                  whose victim is dirty (it needs an MSHR and
+                                  a buffer entry) is sent. It must be
+                                  answered within (max(W, R/2 rounded up) + 1)
+                                  x 300 + 10 cycles of its acceptance, where R
+                                  and W are the older reads and writes of the
+                                  class still open, which lets every older
+                                  request hold its resource for one memory
+                                  latency plus 50 cycles. While it waits no
+                                  later request of the class may take an MSHR
+                                  or the buffer entry (trace), and none may be
+                                  answered more than 132 cycles before it
+                                  (ports, the latency spread plus 32)
+replay_class_share                A class at MSHR MAX 2 keeps 16 reads open,
+                                  two to each new line, at a fixed memory
+                                  latency of 200 cycles. Another class with
+                                  way mask 0 parks four reads behind a
+                                  bypassed partial write whose B memory
+                                  holds, the four entries the streamer must
+                                  leave, and then sends 16 hits one every
+                                  three or four cycles. Every hit must be
+                                  answered within the 16 cycles of the
+                                  isolation target, whose load this is, and
+                                  the parked reads only after the B. The
+                                  ``.one_waiter`` variant parks one read
 wbb_copy_poll                     Design review row 9, exact mode: polls of an
                                   evicted dirty line while memory holds its B
                                   are predicted by the model and answered
