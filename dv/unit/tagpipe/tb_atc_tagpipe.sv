@@ -1,4 +1,5 @@
-// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -GSET_W=10 --top-module tb_atc_tagpipe -Mdir build/tagpipe_10 -o Vtb_atc_tagpipe rtl/atc_ram_1r1w.v rtl/atc_repl.v rtl/atc_tag_decide.v rtl/atc_tagpipe.v dv/checkers/atc_tagpipe_chk.sv dv/unit/tagpipe/tb_atc_tagpipe.sv && build/tagpipe_10/Vtb_atc_tagpipe +seed=1
+// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --unroll-count 1 -Irtl -GSET_W=10 --top-module tb_atc_tagpipe -Mdir build/tagpipe_10 -o Vtb_atc_tagpipe rtl/atc_ram_1r1w.v rtl/atc_repl.v rtl/atc_tag_decide.v rtl/atc_tagpipe.v dv/checkers/atc_tagpipe_chk.sv dv/unit/tagpipe/tb_atc_tagpipe.sv && build/tagpipe_10/Vtb_atc_tagpipe +seed=1
+// Loops stay rolled (--unroll-count 1): unrolled, the C++ took over 20 minutes to compile.
 
 module tb_atc_tagpipe #(
     parameter SET_W = 10
