@@ -28,12 +28,12 @@ VL_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) \
 	-Irtl -Idv/model -Idv/tb
 
-.PHONY: all lint test test-verilator test-event elab model synth synth-small pnr equiv gls clean help
+.PHONY: all lint test test-verilator test-event unit elab model synth synth-small pnr equiv gls clean help
 
 all: lint test elab
 
 help:
-	@echo "make lint | test | elab | coverage | formal | mutants | model | synth | synth-small | pnr | equiv | gls | clean"
+	@echo "make lint | test | unit | elab | coverage | formal | mutants | model | synth | synth-small | pnr | equiv | gls | clean"
 
 # Lint every shipped build with Verilator and slang
 lint:
@@ -62,6 +62,14 @@ test-verilator: $(BUILD)/vl_7/Vtb_slc $(BUILD)/vl_10/Vtb_slc
 test-event:
 	$(PYTHON) dv/run_tests.py --label event --list $(EVENT_LIST) --known $(KNOWN) \
 	  --logdir $(BUILD)/logs_ev --jobs $(JOBS) -- '$(EVENT_SIM_RUN)'
+
+# Unit testbenches of dv/unit, each built by the command on its first line.
+# They share JOBS compile jobs, two to a bench.
+UNIT_TIMEOUT ?= 300
+
+unit:
+	$(PYTHON) dv/unit/run.py --build $(BUILD)/unit --jobs $(JOBS) \
+	  --timeout $(UNIT_TIMEOUT) --verilator $(VERILATOR)
 
 # Elaboration checks: no latch, loop, undriven or multiply driven net
 elab:
