@@ -150,6 +150,14 @@ install is in the stage, so they are left unmatched, and the proof shows
 that no output and no other register of ``atc_tagpipe`` ever sees the
 difference.
 
+The equivalence checker was also run on m04, with the mutated tag pipeline
+synthesized and checked against the original RTL. It gave no answer without
+a reset, after the reset or with both designs started by the reset (12 to 25
+minutes each), because it found no relation between the registers that
+covers the install-bypass flags, so the Yosys proof stands in for it (the
+verdicts are in ``tools/logs/m04_equiv.txt``, beside the unmutated copy's
+pass in under a minute).
+
 Results
 -------
 
