@@ -64,8 +64,9 @@ Weaknesses
   x in the RTL. Both routed netlists were proved with that x free. No test
   has shown such a read steering a result, but the reads have not been
   traced to a guard.
-* The register unit bench (``dv/unit/regs``) is run by hand, like the other
-  unit benches, and not by ``make test``.
+* The unit benches of ``dv/unit`` are run by ``make unit`` and not in CI,
+  because the target took 11.4 minutes with four jobs, most of it building
+  the tag pipeline bench.
 * The replay queue departs from the specification in one case. A replay
   that needs a limit park while the limit part of the queue is full keeps
   its entry, uncounted in the limit part, instead of going back to its class

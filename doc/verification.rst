@@ -464,12 +464,11 @@ floor(4096 / PD) / 256 per access, so it stays protected for about 22.6 and
 Most lines are then unprotected, and replaced, just before their reuse.
 
 The learning unit has its own testbench (``dv/unit/learn/tb_learn.sv``, run
-by the command in its first line), which keeps a reference of PSEL, the
-draws, the sampler and the PD, and compares every output every cycle. Each
-clear and reset is followed by 600 quiet cycles, because the 512 histories
-are cleared one a cycle and no lookup arrives meanwhile. PD and the ageing
-output are compared in PDP mode only, since learning in other modes is not
-specified. Besides random traffic with aliased partial tags it runs two
+by ``make unit``), which keeps a reference of PSEL, the draws, the sampler
+and the PD, and compares every output every cycle. Each clear and reset is
+followed by 600 quiet cycles, because the 512 histories are cleared one a
+cycle and no lookup arrives meanwhile. PD and the ageing output are compared
+in PDP mode only, since learning in other modes is not specified. Besides random traffic with aliased partial tags it runs two
 fixed cases:
 
 * A walk over every bin: one epoch of a loop over d lines for d from 1 to
@@ -574,6 +573,48 @@ Plusarg            Meaning
 ``+WB_LATENCY``    Write-back latency of memory in ``maint_partition``
 ``+MAX_ERRORS``    Errors after which the test stops (default 30)
 =================  =========================================================
+
+Unit testbenches
+----------------
+
+Six units also have testbenches of their own in ``dv/unit``. Each drives
+its unit alone, checks it against a reference kept in the bench and against
+the unit's bound checkers, and ends with a line that starts with ``PASS``.
+The command that builds and runs a bench, from the repository root, is on
+its first line.
+
+=========  ===============================================  =======
+Bench      Units                                            SET_W
+=========  ===============================================  =======
+data       ``atc_data``, ``atc_dwq``, SECDED encoder and    7
+           decoder
+frontend   ``atc_fe_hold`` and ``atc_fe_quota`` with the    none
+           read channel's sizes
+learn      ``atc_learn``, sampler and histograms            10
+mshr       ``atc_mshr``, ``atc_mshr_entry``                 10
+regs       ``atc_regs``, quota and counter registers        7
+tagpipe    ``atc_tagpipe``, ``atc_repl``,                   10
+           ``atc_tag_decide``
+=========  ===============================================  =======
+
+``make unit`` builds and runs all six in Verilator, each by the command on
+its first line but with its model in ``build/unit/<bench>``. The benches
+share ``JOBS`` compile jobs, two to a bench, and the largest start first. A
+bench passes when it builds, exits with 0 within ``UNIT_TIMEOUT`` seconds
+(300 by default) and prints exactly one pass line and no line with
+``FAIL`` or ``%Error``. Anything else, a crash or a time-out among them, is
+a failure. The target prints one line per bench with its build and run
+times and fails if any bench fails. ``python3 dv/unit/run.py regs mshr``
+runs some of the benches alone.
+
+The tag pipeline bench is built with its loops left rolled
+(``--unroll-count 1``). Unrolled, its loops over sets and ways gave several
+times as much C++, which had not compiled after 20 minutes with two jobs.
+
+From a clean build, ``make unit JOBS=4`` took 11.4 minutes on the shared
+machine (a load of about 20 on eight cores), 9.8 of them in the tag pipeline
+bench's build. All six benches passed. CI does not run the target, because
+it takes too long there.
 
 Not covered here
 ----------------

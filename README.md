@@ -58,6 +58,7 @@ The known issues are listed in `doc/known_issues.rst`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and 128 KiB builds |
 | `make test` | every top-level test in Verilator and in the event simulator |
+| `make unit` | the unit testbenches of `dv/unit`, built and run in Verilator (outside CI) |
 | `make elab` | elaboration checks for latches, loops and undriven or multiply driven nets |
 | `make coverage` | line and branch coverage of the RTL over the test list, and the test plan's cover points |
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
