@@ -468,8 +468,8 @@ by ``make unit``), which keeps a reference of PSEL, the draws, the sampler
 and the PD, and compares every output every cycle. Each clear and reset is
 followed by 600 quiet cycles, because the 512 histories are cleared one a
 cycle and no lookup arrives meanwhile. PD and the ageing output are compared
-in PDP mode only, since learning in other modes is not specified. Besides random traffic with aliased partial tags it runs two
-fixed cases:
+in PDP mode only, since learning in other modes is not specified. Besides
+random traffic with aliased partial tags it runs two fixed cases:
 
 * A walk over every bin: one epoch of a loop over d lines for d from 1 to
   64, so that each PD from 1 to 64 is applied in turn.
