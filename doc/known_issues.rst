@@ -83,8 +83,9 @@ Weaknesses
   x in the RTL. Both routed netlists were proved with that x free. No test
   has shown such a read steering a result, but the reads have not been
   traced to a guard.
-* The register unit bench (``dv/unit/regs``) is run by hand, like the other
-  unit benches, and not by ``make test``.
+* The unit benches of ``dv/unit`` are run by ``make unit`` and not in CI,
+  because the target took 11.4 minutes with four jobs on a loaded machine,
+  most of it building the tag pipeline bench.
 * While a waiting request of one class that met its class limit keeps its
   entry, up to eight entries can wait on class limits (the specification
   allows it, so that per-line order holds). A request of another class that
