@@ -39,6 +39,8 @@ localparam REPLAY_ENTRIES = 8;
 localparam RPQ_W = 3;
 // Parks for a class's own limits may hold this many replay entries
 localparam RPQ_LIMIT_ENTRIES = 4;
+// Replay entries one class may hold
+localparam RPQ_CLASS_ENTRIES = 4;
 localparam DWQ_DEPTH = 8;
 localparam DWQ_CNT_W = 4;
 

@@ -1,10 +1,12 @@
 // Replay queue. A lookup that cannot complete in S3 parks here with its
 // reason, and we offer it back to the arbiter once that reason has cleared.
 // An entry keeps its slot and its age until a replay passes S3 without
-// parking again, and a new park for a class's own limits is taken only
-// while fewer than four entries wait on limits. We also keep, per class,
-// what a request that went back to its class queue waits for, and release
-// the class when that clears.
+// parking again. A class starts a park only while it holds fewer than four
+// entries, and a new park for a class's own limits only while fewer than
+// four entries wait on limits. An entry parked on a limit claims every
+// resource it needs, an MSHR, a buffer entry or both, ahead of later
+// requests of its class. We also keep, per class, what a request that went
+// back to its class queue waits for, and release the class when that clears.
 
 module atc_replay (
     input wire clk,
@@ -20,6 +22,7 @@ module atc_replay (
     output reg        rpq_free_valid,
     output reg  [2:0] rpq_free_idx,
     output wire       rpq_limit_room,
+    output wire [15:0] rpq_cls_room,
     output reg        rpq_mshr_block,
     output reg        rpq_wbb_block,
 
@@ -34,6 +37,8 @@ module atc_replay (
     input wire [ 2:0] s3_park_reason,
     input wire [ 4:0] s3_park_arg,
     input wire [ 7:0] s3_park_line,
+    input wire        s3_park_mshr,
+    input wire        s3_park_wbb,
     input wire        s3_replay,
     input wire [ 2:0] s3_rpq_idx,
 
@@ -68,6 +73,7 @@ module atc_replay (
   localparam [HOLD_W-1:0] HOLD_WBB = 2'd2;
 
   localparam LIMIT_CNT_W = RPQ_W + 1;
+  localparam CLS_CNT_W = RPQ_W;
 
   integer                      i;
   integer                      j;
@@ -92,6 +98,14 @@ module atc_replay (
   reg     [        PARK_W-1:0] reason_next      [0:REPLAY_ENTRIES-1];
   reg     [        MSHR_W-1:0] arg_reg          [0:REPLAY_ENTRIES-1];
   reg     [        MSHR_W-1:0] arg_next         [0:REPLAY_ENTRIES-1];
+  reg     [REPLAY_ENTRIES-1:0] need_mshr_reg;
+  reg     [REPLAY_ENTRIES-1:0] need_mshr_next;
+  reg     [REPLAY_ENTRIES-1:0] need_wbb_reg;
+  reg     [REPLAY_ENTRIES-1:0] need_wbb_next;
+
+  // Entries held by every class
+  reg     [     CLS_CNT_W-1:0] cls_count_reg    [       0:CLASSES-1];
+  reg     [     CLS_CNT_W-1:0] cls_count_next   [       0:CLASSES-1];
 
   // Order between entries. Bit j of older_reg[i] is set when entry j was
   // parked before entry i, of older_cls_reg[i] when it also has the class
@@ -122,6 +136,10 @@ module atc_replay (
   reg     [REPLAY_ENTRIES-1:0] is_mshr;
   reg     [REPLAY_ENTRIES-1:0] is_wbb_cap;
   reg     [REPLAY_ENTRIES-1:0] is_limit;
+  reg     [REPLAY_ENTRIES-1:0] claim_mshr;
+  reg     [REPLAY_ENTRIES-1:0] claim_wbb;
+  reg     [REPLAY_ENTRIES-1:0] mshr_waits;
+  reg     [REPLAY_ENTRIES-1:0] wbb_waits;
   reg     [   LIMIT_CNT_W-1:0] limit_count;
   wire                         limit_below;
   reg     [REPLAY_ENTRIES-1:0] wake;
@@ -140,7 +158,7 @@ module atc_replay (
   wire                         install_done;
   wire    [         RPQ_W-1:0] park_slot;
   reg     [        HOLD_W-1:0] hold_kind;
-  wire                         limit_slot;
+  reg     [       CLASSES-1:0] limit_slot;
 
   // Reasons
   always @* begin
@@ -149,6 +167,8 @@ module atc_replay (
       is_wbb_cap[i] = valid_reg[i] && (reason_reg[i] == PARK_WBB_CAP);
     end
     is_limit    = is_mshr | is_wbb_cap;
+    claim_mshr  = is_limit & need_mshr_reg;
+    claim_wbb   = is_limit & need_wbb_reg;
     limit_count = {LIMIT_CNT_W{1'b0}};
     for (i = 0; i < REPLAY_ENTRIES; i = i + 1) begin
       limit_count = limit_count + {{(LIMIT_CNT_W - 1) {1'b0}}, is_limit[i]};
@@ -161,7 +181,14 @@ module atc_replay (
   // limits, and no new limit park is taken until fewer than four do.
   assign limit_below = limit_count < RPQ_LIMIT_ENTRIES[LIMIT_CNT_W-1:0];
   assign rpq_limit_room = limit_below;
-  assign limit_slot = rpq_free_valid && limit_below;
+
+  // Class share, from the counts so that it is exact for the op in S3
+  genvar g;
+  generate
+    for (g = 0; g < CLASSES; g = g + 1) begin : g_cls_room
+      assign rpq_cls_room[g] = cls_count_reg[g] < RPQ_CLASS_ENTRIES[CLS_CNT_W-1:0];
+    end
+  endgenerate
 
   // Lowest free entry
   always @* begin
@@ -188,23 +215,24 @@ module atc_replay (
     for (i = 0; i < REPLAY_ENTRIES; i = i + 1) begin
       s3_same_cls[i] = cls_reg[i] == s3_cls;
     end
-    rpq_mshr_block = |(is_mshr & s3_same_cls & s3_older);
-    rpq_wbb_block  = |(is_wbb_cap & s3_same_cls & s3_older);
+    rpq_mshr_block = |(claim_mshr & s3_same_cls & s3_older);
+    rpq_wbb_block  = |(claim_wbb & s3_same_cls & s3_older);
   end
 
   // Wake-ups
-  // Class limits wake only the oldest entry of the class that waits for
-  // them, so a freed MSHR or buffer entry goes to it first.
+  // A limit entry wakes only when it can take every resource it needs and
+  // is the oldest entry of its class claiming each of them. The claim stays
+  // while it waits for the other one, so a freed MSHR or buffer entry goes
+  // to it before any later request of its class.
   always @* begin
     for (i = 0; i < REPLAY_ENTRIES; i = i + 1) begin
+      mshr_waits[i] = need_mshr_reg[i] &&
+          !(mshr_free_valid && mshr_alloc_ok[cls_reg[i]] && !(|(older_cls_reg[i] & claim_mshr)));
+      wbb_waits[i] = need_wbb_reg[i] &&
+          !(wbb_free_valid && wbb_alloc_ok[cls_reg[i]] && !(|(older_cls_reg[i] & claim_wbb)));
       case (reason_reg[i])
-        PARK_MSHR: begin
-          wake[i] = mshr_free_valid && mshr_alloc_ok[cls_reg[i]] &&
-              !(|(older_cls_reg[i] & is_mshr));
-        end
-        PARK_WBB_CAP: begin
-          wake[i] = wbb_free_valid && wbb_alloc_ok[cls_reg[i]] &&
-              !(|(older_cls_reg[i] & is_wbb_cap));
+        PARK_MSHR, PARK_WBB_CAP: begin
+          wake[i] = !mshr_waits[i] && !wbb_waits[i];
         end
         PARK_LINE: begin
           wake[i] = !(|(line_wait_reg[i] & valid_reg));
@@ -250,7 +278,6 @@ module atc_replay (
   assign rpq_offer_slot = offer_slot_reg;
   assign rpq_offer_write = offer_write_reg;
 
-  genvar g;
   generate
     for (g = 0; g < REPLAY_ENTRIES; g = g + 1) begin : g_entry_idx
       assign rpq_entry_idx[g*IDX_W+:IDX_W] = idx_reg[g];
@@ -281,6 +308,11 @@ module atc_replay (
     inflight_next = inflight_reg;
     write_next    = write_reg;
     woken_next    = woken_reg;
+    need_mshr_next = need_mshr_reg;
+    need_wbb_next = need_wbb_reg;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      cls_count_next[c] = cls_count_reg[c];
+    end
     for (i = 0; i < REPLAY_ENTRIES; i = i + 1) begin
       cls_next[i]       = cls_reg[i];
       idx_next[i]       = idx_reg[i];
@@ -310,6 +342,7 @@ module atc_replay (
     if (leaves) begin
       valid_next[s3_rpq_idx]    = 1'b0;
       inflight_next[s3_rpq_idx] = 1'b0;
+      cls_count_next[s3_cls]    = cls_count_reg[s3_cls] - {{(CLS_CNT_W - 1) {1'b0}}, 1'b1};
     end
 
     if (parks) begin
@@ -317,6 +350,8 @@ module atc_replay (
       inflight_next[park_slot] = 1'b0;
       reason_next[park_slot] = s3_park_reason;
       arg_next[park_slot] = s3_park_arg;
+      need_mshr_next[park_slot] = s3_park_mshr;
+      need_wbb_next[park_slot] = s3_park_wbb;
       woken_next[park_slot]     = (s3_park_reason == PARK_WBB_PARTIAL) &&
           !wbb_valid[s3_park_arg[WBB_W-1:0]];
       line_wait_next[park_slot] = (s3_park_reason == PARK_LINE) ?
@@ -328,6 +363,7 @@ module atc_replay (
       cls_next[park_slot]       = s3_cls;
       idx_next[park_slot]       = s3_idx;
       laddr_next[park_slot]     = s3_laddr;
+      cls_count_next[s3_cls]    = cls_count_reg[s3_cls] + {{(CLS_CNT_W - 1) {1'b0}}, 1'b1};
       older_next[park_slot]     = valid_reg;
       older_cls_next[park_slot] = valid_reg & s3_same_cls;
       for (j = 0; j < REPLAY_ENTRIES; j = j + 1) begin
@@ -338,24 +374,26 @@ module atc_replay (
     end
   end
 
-  // Release of returned requests, a level checked every cycle
+  // Release of returned requests, a level checked every cycle. Any release
+  // by a free entry needs room in the class share too.
   always @* begin
     hold_next = hold_reg;
     if (returns) begin
       hold_next[s3_cls*HOLD_W+:HOLD_W] = hold_kind;
     end
     for (c = 0; c < CLASSES; c = c + 1) begin
+      limit_slot[c] = rpq_free_valid && limit_below && rpq_cls_room[c];
       case (hold_next[c*HOLD_W+:HOLD_W])
         HOLD_MSHR: begin
-          rpq_release[c] = (mshr_free_valid && mshr_alloc_ok[c] && !(|(cls_match[c] & is_mshr))) ||
-              limit_slot;
+          rpq_release[c] = (mshr_free_valid && mshr_alloc_ok[c] &&
+                            !(|(cls_match[c] & claim_mshr))) || limit_slot[c];
         end
         HOLD_WBB: begin
           rpq_release[c] = (wbb_free_valid && wbb_alloc_ok[c] &&
-                            !(|(cls_match[c] & is_wbb_cap))) || limit_slot;
+                            !(|(cls_match[c] & claim_wbb))) || limit_slot[c];
         end
         default: begin
-          rpq_release[c] = rpq_free_valid;
+          rpq_release[c] = rpq_free_valid && rpq_cls_room[c];
         end
       endcase
     end
@@ -372,6 +410,11 @@ module atc_replay (
       offer_slot_reg  <= {(CLASSES * RPQ_W) {1'b0}};
       offer_write_reg <= {CLASSES{1'b0}};
       granted_cls_reg <= {CLASSES{1'b0}};
+      need_mshr_reg   <= {REPLAY_ENTRIES{1'b0}};
+      need_wbb_reg    <= {REPLAY_ENTRIES{1'b0}};
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        cls_count_reg[c] <= {CLS_CNT_W{1'b0}};
+      end
       for (i = 0; i < REPLAY_ENTRIES; i = i + 1) begin
         reason_reg[i]    <= PARK_MSHR;
         older_reg[i]     <= {REPLAY_ENTRIES{1'b0}};
@@ -388,6 +431,11 @@ module atc_replay (
       offer_slot_reg  <= offer_slot_next;
       offer_write_reg <= offer_write_next;
       granted_cls_reg <= granted_cls_next;
+      need_mshr_reg   <= need_mshr_next;
+      need_wbb_reg    <= need_wbb_next;
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        cls_count_reg[c] <= cls_count_next[c];
+      end
       for (i = 0; i < REPLAY_ENTRIES; i = i + 1) begin
         reason_reg[i]    <= reason_next[i];
         older_reg[i]     <= older_next[i];

@@ -220,6 +220,8 @@ module atc_slc #(
   wire [        PARK_W-1:0] s3_park_reason;
   wire [        MSHR_W-1:0] s3_park_arg;
   wire [REPLAY_ENTRIES-1:0] s3_park_line;
+  wire                      s3_park_mshr;
+  wire                      s3_park_wbb;
 
   // Replay queue
   wire                      s2_lk_replay;
@@ -228,6 +230,7 @@ module atc_slc #(
   wire                      rpq_free_valid;
   wire [         RPQ_W-1:0] rpq_free_idx;
   wire                      rpq_limit_room;
+  wire [       CLASSES-1:0] rpq_cls_room;
   wire                      rpq_mshr_block;
   wire                      rpq_wbb_block;
   wire [       CLASSES-1:0] rpq_offer;
@@ -512,6 +515,7 @@ module atc_slc #(
       .rpq_free_valid (rpq_free_valid),
       .rpq_free_idx   (rpq_free_idx),
       .rpq_limit_room (rpq_limit_room),
+      .rpq_cls_room   (rpq_cls_room),
       .rpq_mshr_block (rpq_mshr_block),
       .rpq_wbb_block  (rpq_wbb_block),
       .s3_valid       (s3_valid),
@@ -536,6 +540,8 @@ module atc_slc #(
       .s3_park_reason (s3_park_reason),
       .s3_park_arg    (s3_park_arg),
       .s3_park_line   (s3_park_line),
+      .s3_park_mshr   (s3_park_mshr),
+      .s3_park_wbb    (s3_park_wbb),
       .s3_replay      (s3_replay),
       .s3_rpq_idx     (s3_rpq_idx),
       .s3_copy        (s3_copy),
@@ -554,6 +560,7 @@ module atc_slc #(
       .rpq_free_valid (rpq_free_valid),
       .rpq_free_idx   (rpq_free_idx),
       .rpq_limit_room (rpq_limit_room),
+      .rpq_cls_room   (rpq_cls_room),
       .rpq_mshr_block (rpq_mshr_block),
       .rpq_wbb_block  (rpq_wbb_block),
       .s3_valid       (s3_valid),
@@ -566,6 +573,8 @@ module atc_slc #(
       .s3_park_reason (s3_park_reason),
       .s3_park_arg    (s3_park_arg),
       .s3_park_line   (s3_park_line),
+      .s3_park_mshr   (s3_park_mshr),
+      .s3_park_wbb    (s3_park_wbb),
       .s3_replay      (s3_replay),
       .s3_rpq_idx     (s3_rpq_idx),
       .mshr_free_valid(mshr_free_valid),

@@ -1,6 +1,8 @@
 // Outcome of the operation in S3, from its corrected lookup results. A
 // request that cannot complete parks in the replay queue with its reason, or
-// goes back to its class queue when it finds no replay entry it may use.
+// goes back to its class queue when it finds no replay entry it may use. A
+// park on a class limit also reports every resource the request needs, so
+// that the queue can hold both for it.
 
 module atc_tag_decide (
     input wire [2:0] op,
@@ -31,11 +33,14 @@ module atc_tag_decide (
     // Replay queue room
     input wire rpq_free_valid,
     input wire rpq_limit_room,
+    input wire rpq_cls_room,
 
     output reg [2:0] kind,
     output reg       copy,
     output reg       park,
-    output reg [2:0] park_reason
+    output reg [2:0] park_reason,
+    output reg       park_mshr,
+    output reg       park_wbb
 );
 
   // Only part of the shared constants is used here
@@ -128,11 +133,18 @@ module atc_tag_decide (
       end
     endcase
 
-    // A replay always keeps its entry. A new request needs a free entry, and
-    // one under the limit part for a limit of its class.
+    // A replay always keeps its entry. A new request needs a free entry and
+    // room in its class share, and room in the limit part for a limit of its
+    // class.
     limit_reason = (park_reason == PARK_MSHR) || (park_reason == PARK_WBB_CAP);
     park = ((op == OP_READ) || (op == OP_WRITE)) && (kind == KIND_RETURN) &&
-        (replay || (rpq_free_valid && (!limit_reason || rpq_limit_room)));
+        (replay || (rpq_free_valid && rpq_cls_room && (!limit_reason || rpq_limit_room)));
+
+    // Resources a limit park waits for. A read takes an MSHR, allocated or
+    // bypassed. A write takes one only as a partial write with a way, and a
+    // buffer entry when it bypasses. A dirty victim takes a buffer entry.
+    park_mshr = park && limit_reason && ((op == OP_READ) || (victim_found && !full));
+    park_wbb = park && limit_reason && (victim_dirty || ((op == OP_WRITE) && !victim_found));
   end
 
 endmodule

@@ -61,6 +61,7 @@ module atc_tagpipe #(
     input  wire       rpq_free_valid,
     input  wire [2:0] rpq_free_idx,
     input  wire       rpq_limit_room,
+    input  wire [15:0] rpq_cls_room,
     input  wire       rpq_mshr_block,
     input  wire       rpq_wbb_block,
 
@@ -89,6 +90,8 @@ module atc_tagpipe #(
     output wire [ 2:0] s3_park_reason,
     output reg  [ 4:0] s3_park_arg,
     output wire [ 7:0] s3_park_line,
+    output wire        s3_park_mshr,
+    output wire        s3_park_wbb,
     output wire        s3_replay,
     output wire [ 2:0] s3_rpq_idx,
     output wire        s3_copy,
@@ -282,6 +285,8 @@ module atc_tagpipe #(
   wire copy;
   wire park;
   wire [PARK_W-1:0] park_reason;
+  wire park_mshr;
+  wire park_wbb;
   reg do_hit;
   reg do_alloc;
   reg do_full;
@@ -575,10 +580,13 @@ module atc_tagpipe #(
       .maint_wbb_ok    (wbb_free_valid & wbb_maint_ok),
       .rpq_free_valid  (rpq_free_valid),
       .rpq_limit_room  (rpq_limit_room),
+      .rpq_cls_room    (rpq_cls_room[s3_cls_reg]),
       .kind            (kind),
       .copy            (copy),
       .park            (park),
-      .park_reason     (park_reason)
+      .park_reason     (park_reason),
+      .park_mshr       (park_mshr),
+      .park_wbb        (park_wbb)
   );
 
   always @* begin
@@ -618,6 +626,8 @@ module atc_tagpipe #(
   assign s3_park_reason = (s3_valid_reg && (kind == KIND_RETURN) && (s3_op_reg != OP_MAINT)) ?
       park_reason : {PARK_W{1'b0}};
   assign s3_park_line = s3_park ? rpq_match_c : {REPLAY_ENTRIES{1'b0}};
+  assign s3_park_mshr = s3_valid_reg & park_mshr;
+  assign s3_park_wbb = s3_valid_reg & park_wbb;
   assign s3_replay = s3_valid_reg & s3_replay_reg;
   assign s3_rpq_idx = s3_replay ? s3_rpq_idx_reg : {RPQ_W{1'b0}};
   assign s3_copy = copy & (do_alloc | (do_bypass & (s3_op_reg == OP_READ)));
