@@ -36,6 +36,8 @@ module atc_tagpipe_chk #(
     input logic [              2:0] s3_park_reason,
     input logic [              4:0] s3_park_arg,
     input logic [              7:0] s3_park_line,
+    input logic                     s3_park_mshr,
+    input logic                     s3_park_wbb,
     input logic                     s3_replay,
     input logic [              2:0] s3_rpq_idx,
     input logic                     s3_copy,
@@ -46,6 +48,12 @@ module atc_tagpipe_chk #(
     input logic [             15:0] victim,
     input logic [             15:0] elig_ways,
     input logic [             15:0] valid_ways,
+    input logic [             15:0] dirty_ways,
+    input logic                     rpq_free_valid,
+    input logic                     rpq_limit_room,
+    input logic [             15:0] rpq_cls_room,
+    input logic                     rpq_mshr_block,
+    input logic                     rpq_wbb_block,
     input logic                     tag_wr_en,
     input logic [16*(41-SET_W)-1:0] row_new,
     input logic                     state_wr_en,
@@ -127,11 +135,13 @@ module atc_tagpipe_chk #(
   logic victim_kind;
   logic policy_rrip;
   logic policy_brrip_draws;
+  logic limit_park;
 
   assign lookup = s3_valid && (s3_op == OP_READ || s3_op == OP_WRITE);
   assign takes_mshr = s3_valid &&
       (s3_kind == KIND_ALLOC || (s3_kind == KIND_BYPASS && s3_op == OP_READ));
   assign takes_wbb = s3_valid && (s3_evict_dirty || (s3_kind == KIND_BYPASS && s3_op == OP_WRITE));
+  assign limit_park = s3_park_reason == PARK_MSHR || s3_park_reason == PARK_WBB_CAP;
   assign victim_kind = s3_valid && (s3_kind == KIND_ALLOC || s3_kind == KIND_FULL_WRITE);
   assign completed = lookup && s3_kind != KIND_RETURN;
   assign maint = s3_valid && s3_op == OP_MAINT && s3_kind == KIND_OTHER;
@@ -162,8 +172,8 @@ module atc_tagpipe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !s3_valid |-> {s3_op, s3_cls, s3_laddr, s3_idx, s3_full, s3_kind, s3_way, s3_mshr,
                      s3_evict, s3_evict_dirty, s3_evict_laddr, s3_wbb_idx, s3_draw, s3_park,
-                     s3_park_reason, s3_park_arg, s3_park_line, s3_replay, s3_rpq_idx, s3_copy,
-                     s3_copy_idx} == '0);
+                     s3_park_reason, s3_park_arg, s3_park_line, s3_park_mshr, s3_park_wbb,
+                     s3_replay, s3_rpq_idx, s3_copy, s3_copy_idx} == '0);
 
   a_s3_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -242,6 +252,36 @@ module atc_tagpipe_chk #(
   a_park_line_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_park |-> (s3_park_line != '0) == (s3_park_reason == PARK_LINE));
+
+  // A new request parks only with a free entry and room in its class share,
+  // and with room in the limit part for a limit of its class
+  a_new_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_park && !s3_replay |-> rpq_free_valid && rpq_cls_room[s3_cls] &&
+                                (!limit_park || rpq_limit_room));
+
+  // A limit park reports every resource it needs, and no other park reports one
+  a_park_needs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_park && limit_park |->
+      s3_park_mshr == (s3_op == OP_READ || (!s3_full && victim != '0)) &&
+      s3_park_wbb == ((victim & valid_ways & dirty_ways) != '0 ||
+                      (s3_op == OP_WRITE && victim == '0)));
+
+  a_park_needs_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s3_park && limit_park) |-> !s3_park_mshr && !s3_park_wbb);
+
+  // A lookup takes no MSHR or buffer entry that an older limit entry of its
+  // class claims. The replay queue checker shows that the two block inputs
+  // are exactly those claims.
+  a_mshr_not_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup && takes_mshr |-> !rpq_mshr_block);
+
+  a_wbb_not_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup && takes_wbb |-> !rpq_wbb_block);
 
   a_replay_is_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) s3_replay |-> lookup);
