@@ -186,6 +186,10 @@ Signal                 Meaning
 ``s3_park_arg``        The buffer entry of ``PARK_WBB_PARTIAL`` or the MSHR of
                        ``PARK_BYPASS_WRITE``
 ``s3_park_line``       With ``PARK_LINE``: the replay entries it waits behind
+``s3_park_mshr``,      With a park on ``PARK_MSHR`` or ``PARK_WBB_CAP``: the
+``s3_park_wbb``        request needs an MSHR (a read, or a partial write with
+                       a victim way), a write-back buffer entry (a dirty
+                       victim or a bypassed write), or both
 ``s3_replay``          The operation was issued from replay entry
                        ``s3_rpq_idx``
 ``s3_copy``            With an MSHR allocation (``KIND_ALLOC`` or a read's
@@ -211,9 +215,9 @@ The line is in an MSHR     Merge. A write that meets a bypass MSHR parks with
 The newest buffer entry    ``PARK_WBB_PARTIAL``
 of the line is partial
 No MSHR for the class      ``PARK_MSHR``. This includes a free MSHR while an
-                           older parked miss of the class waits for one.
+                           older limit entry of the class claims one.
 No buffer entry for a      ``PARK_WBB_CAP``, with the same rule for an older
-dirty victim or a          parked request of the class
+dirty victim or a          limit entry of the class that claims a buffer entry
 bypassed write
 Otherwise                  Allocate, full write or bypass. A read or a partial
                            write whose newest buffer entry is whole allocates
@@ -223,8 +227,12 @@ Otherwise                  Allocate, full write or bypass. A read or a partial
 A full-line write that misses never waits for the MSHR rule, since it takes
 no MSHR, and a write that bypasses takes a new buffer entry even when its line
 has one. A replay always keeps its entry. A new request parks only when a
-replay entry is free and, for ``PARK_MSHR`` and ``PARK_WBB_CAP``, the limit
-part has room. Otherwise it goes back to its class queue.
+replay entry is free, its class holds fewer than four entries
+(``rpq_cls_room``) and, for ``PARK_MSHR`` and ``PARK_WBB_CAP``, the limit
+part has room. Otherwise it goes back to its class queue. A limit park also
+reports with ``s3_park_mshr`` and ``s3_park_wbb`` what the request needs,
+whichever check stopped it, because a read with a dirty victim that parks
+for an MSHR will want a buffer entry too.
 
 Replacement state, counters and draws change only when a lookup completes, so
 a request that parks any number of times is counted once.
@@ -266,9 +274,11 @@ Replay queue
 ``atc_replay`` holds up to eight parked reads and writes. An entry keeps its
 tracker index, class, line, reason and the argument of the reason, and a
 matrix records which entries parked before it, which of those have its class,
-and which of those it waits behind on its line. An entry keeps its slot and
-its age until a replay of it passes S3 without parking again. A replay that
-parks again may change its reason.
+and which of those it waits behind on its line. An entry parked on a class
+limit also keeps the resources it needs (``s3_park_mshr``, ``s3_park_wbb``),
+and we say it claims them. An entry keeps its slot and its age until a
+replay of it passes S3 without parking again. A replay that parks again may
+change its reason, and its claims are taken afresh.
 
 Wake-ups are levels checked every cycle where the reason allows it, so a
 release in the same cycle as a park is never lost.
@@ -276,10 +286,11 @@ release in the same cycle as a park is never lost.
 ======================  =======================================================
 Reason                  The entry is ready when
 ======================  =======================================================
-``PARK_MSHR``           ``mshr_free_valid`` and ``mshr_alloc_ok[cls]``, and no
-                        older entry of its class waits for an MSHR
-``PARK_WBB_CAP``        ``wbb_free_valid`` and ``wbb_alloc_ok[cls]``, and no older
-                        entry of its class waits for a buffer entry
+``PARK_MSHR``,          for each resource it claims: the class may take a
+``PARK_WBB_CAP``        free one (``mshr_free_valid`` and
+                        ``mshr_alloc_ok[cls]``, or ``wbb_free_valid`` and
+                        ``wbb_alloc_ok[cls]``), and no older entry of its
+                        class claims the same resource
 ``PARK_WBB_PARTIAL``    the ``wbb_valid`` bit of its buffer entry has been low
                         in some cycle since the park
 ``PARK_BYPASS_WRITE``   the install of its MSHR has passed S3
@@ -296,26 +307,39 @@ its returned or new requests. The entry is marked in flight, and the class's
 offer is dropped for one cycle because it was built before the grant. A grant
 reaches S3 three cycles later with ``s3_replay``.
 
-Entries parked with ``PARK_MSHR`` or ``PARK_WBB_CAP`` form the limit part.
-A new request parks there only while it holds fewer than four entries. A new
-request that needs a limit park while the limit part holds four or more, or
-any park while all eight entries are taken, goes back to its class queue. We keep the reason of that return per class and
-release the class with ``rpq_release`` as a level:
+S3 blocks a lookup of a class from an MSHR with ``rpq_mshr_block`` while an
+older limit entry of the class claims one, and from a buffer entry with
+``rpq_wbb_block`` in the same way. Because the claims and not the reason
+decide, a miss with a dirty victim keeps both resources reserved while it
+waits for either of them. If the reason decided, such a miss could
+alternate between ``PARK_MSHR`` and ``PARK_WBB_CAP`` on its replays, and a
+streaming class could take each resource in turn while the miss waited for
+the other, for as long as the stream lasted.
 
-* ``PARK_MSHR``: the class may allocate a free MSHR and has no entry waiting
-  for one, or the limit part holds fewer than four entries and the queue has
-  room.
+Entries parked with ``PARK_MSHR`` or ``PARK_WBB_CAP`` form the limit part.
+A new request parks there only while it holds fewer than four entries.
+Independently, a class starts a park of any reason only while it holds fewer
+than four entries, so one class that streams misses always leaves four
+entries to the others. We count the entries of every class in registers,
+and ``rpq_cls_room`` is read from these counts, so it includes every park
+and leave of earlier cycles and adds only a 16-to-1 select to S3. A new
+request that finds no entry it may use goes back to its class queue. We keep
+the reason of that return per class and release the class with
+``rpq_release`` as a level:
+
+* ``PARK_MSHR``: the class may allocate a free MSHR and has no entry that
+  claims one, or the limit part holds fewer than four entries, an entry is
+  free and the class holds fewer than four.
 * ``PARK_WBB_CAP``: the same with the buffer.
-* Any other reason: an entry is free.
+* Any other reason: an entry is free and the class holds fewer than four.
 
 A replay may find its class at a limit while four entries already wait on
 limits, for example a read that waited behind its line and now needs an
 MSHR. Going back to the class queue would let the requests parked behind it
 on its line pass it, so it keeps its entry with the limit reason and is
 counted with the others. The count can then reach eight, and new limit parks
-wait until it is below four again. Because every entry that waits for an
-MSHR carries ``PARK_MSHR``, the oldest-first wake-up above holds for these
-entries too.
+wait until it is below four again. Such a replay takes its claims like any
+other limit park, so the oldest-first wake-up above holds for it too.
 
 For example, class 2 runs at its MSHR maximum. Its miss A parks with
 ``PARK_MSHR``, a read B of the line of A parks behind it with ``PARK_LINE``,
@@ -324,6 +348,16 @@ installed and copied out, A is the oldest entry of its class waiting for an
 MSHR and becomes ready. A new miss of class 2 that reaches S3 first parks
 behind A, because A is older. A allocates and leaves, B becomes ready, and B
 merges into the MSHR of A.
+
+A second example shows why both claims are kept. Class 3 is at its MSHR
+maximum and at its buffer cap. Its read A misses with a dirty victim and
+parks with ``PARK_MSHR``, claiming an MSHR and a buffer entry. A freed MSHR
+of class 3 does not wake A while the buffer is still at the cap, and a later
+class 3 read with a clean victim finds ``rpq_mshr_block`` set and parks
+behind A, or goes back to its class queue. A later full-line write of class
+3 with a dirty victim finds ``rpq_wbb_block`` set in the same way. Once both
+an MSHR and a buffer entry of class 3 are free, A replays and allocates
+both.
 
 Interfaces
 ----------
@@ -643,10 +677,15 @@ Signal                     From, to         Meaning
 ``s2_lk_rpq_idx``,         replay queue     and its answer
 ``rpq_lk_match``
 ``rpq_free_valid``,        replay queue,    room for a new park, and older
-``rpq_free_idx``,          tag pipeline     entries of the S3 class that wait
-``rpq_limit_room``,                         for an MSHR or a buffer entry
+``rpq_free_idx``,          tag pipeline     entries of the S3 class that claim
+``rpq_limit_room``,                         an MSHR or a buffer entry
 ``rpq_mshr_block``,
 ``rpq_wbb_block``
+``rpq_cls_room``           replay queue,    one bit a class: the class holds
+                           tag pipeline     fewer than four entries, from
+                                            registers
+``s3_park_mshr``,          tag pipeline,    the resources a limit park needs,
+``s3_park_wbb``            replay queue     kept as the entry's claims
 ``rpq_offer``,             replay queue,    the oldest ready entry of each
 ``rpq_offer_slot``,        front end        class, registered
 ``rpq_offer_write``,
