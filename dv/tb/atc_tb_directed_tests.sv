@@ -292,7 +292,6 @@ package atc_tb_directed_pkg;
       bit [7:0] id;
       bit [47:0] resident[$];
       int blocked_rounds = 0;
-      int overtaken_rounds = 0;
       begin_test();
       cls = $urandom_range(15);
       id  = random_id();
@@ -354,7 +353,14 @@ package atc_tb_directed_pkg;
                     round
                     ));
         else blocked_rounds++;
-        if (younger_installs >= 4) overtaken_rounds++;
+        // The waiting read claims an MSHR as well as a buffer entry, so no
+        // younger miss of its class may allocate before it
+        if (younger_installs != 0)
+          env.error($sformatf(
+                    "round %0d: %0d younger lines installed while the oldest read claimed an MSHR",
+                    round,
+                    younger_installs
+                    ));
         if (env.memory.wb_outstanding != 2)
           env.error($sformatf(
                     "round %0d: %0d write-backs open during the stall, expected the cap of 2",
@@ -384,8 +390,6 @@ package atc_tb_directed_pkg;
         env.error($sformatf("only %0d fetches open, the quota was never full", fetch_peak));
       if (wb_peak > 2) env.error($sformatf("%0d write-backs open with WB_CAP 2", wb_peak));
       if (blocked_rounds == 0) env.error("no read ever waited for a write-back buffer entry");
-      if (overtaken_rounds == 0)
-        env.error("younger reads never filled four MSHRs while the oldest read waited");
     endtask
 
     // ------------------------------------------------------------------
