@@ -62,6 +62,7 @@ module tb_atc_tagpipe #(
   logic                      rpq_free_valid;
   logic [         RPQ_W-1:0] rpq_free_idx;
   logic                      rpq_limit_room;
+  logic [       CLASSES-1:0] rpq_cls_room;
   logic                      rpq_mshr_block;
   logic                      rpq_wbb_block;
   logic [               1:0] s3_inst_resp;
@@ -88,6 +89,8 @@ module tb_atc_tagpipe #(
   logic [        PARK_W-1:0] s3_park_reason;
   logic [        MSHR_W-1:0] s3_park_arg;
   logic [REPLAY_ENTRIES-1:0] s3_park_line;
+  logic                      s3_park_mshr;
+  logic                      s3_park_wbb;
   logic                      s3_replay;
   logic [         RPQ_W-1:0] s3_rpq_idx;
   logic                      s3_copy;
@@ -139,6 +142,7 @@ module tb_atc_tagpipe #(
       .rpq_free_valid (rpq_free_valid),
       .rpq_free_idx   (rpq_free_idx),
       .rpq_limit_room (rpq_limit_room),
+      .rpq_cls_room   (rpq_cls_room),
       .rpq_mshr_block (rpq_mshr_block),
       .rpq_wbb_block  (rpq_wbb_block),
       .lrn_psel_msb   (lrn_psel_msb),
@@ -163,6 +167,8 @@ module tb_atc_tagpipe #(
       .s3_park_reason (s3_park_reason),
       .s3_park_arg    (s3_park_arg),
       .s3_park_line   (s3_park_line),
+      .s3_park_mshr   (s3_park_mshr),
+      .s3_park_wbb    (s3_park_wbb),
       .s3_replay      (s3_replay),
       .s3_rpq_idx     (s3_rpq_idx),
       .s3_copy        (s3_copy),
@@ -196,6 +202,8 @@ module tb_atc_tagpipe #(
     logic [PARK_W-1:0] reason;
     logic [MSHR_W-1:0] park_arg;
     logic [REPLAY_ENTRIES-1:0] park_line;
+    bit park_mshr;
+    bit park_wbb;
     bit copy;
     logic [WBB_W-1:0] copy_idx;
   } outcome_t;
@@ -240,6 +248,8 @@ module tb_atc_tagpipe #(
   bit rpq_inflight[REPLAY_ENTRIES];
   op_t rpq_op[REPLAY_ENTRIES];
   logic [PARK_W-1:0] rpq_reason[REPLAY_ENTRIES];
+  bit rpq_need_mshr[REPLAY_ENTRIES];
+  bit rpq_need_wbb[REPLAY_ENTRIES];
   int rpq_order[REPLAY_ENTRIES];
   int rpq_seq = 0;
 
@@ -310,6 +320,9 @@ module tb_atc_tagpipe #(
   int replays_parked = 0;
   int copies = 0;
   int mshr_blocked = 0;
+  int wbb_blocked = 0;
+  int double_claims = 0;
+  int share_returns = 0;
 
   int seed;
   int num_ops;
@@ -479,11 +492,27 @@ module tb_atc_tagpipe #(
     return e != int'(op.rpq_idx) && rpq_order[e] < rpq_order[op.rpq_idx];
   endfunction
 
-  function automatic bit rpq_waits(op_t op, logic [PARK_W-1:0] reason);
+  function automatic bit rpq_limit(int e);
+    return rpq_valid[e] && (rpq_reason[e] == PARK_MSHR || rpq_reason[e] == PARK_WBB_CAP);
+  endfunction
+
+  // An older limit entry of the class claims an MSHR (or a buffer entry)
+  function automatic bit rpq_claimed(op_t op, bit buffer);
     for (int e = 0; e < REPLAY_ENTRIES; e++) begin
-      if (rpq_ahead(e, op) && rpq_reason[e] == reason && rpq_op[e].cls == op.cls) return 1'b1;
+      if (rpq_ahead(e, op) && rpq_limit(e) && rpq_op[e].cls == op.cls &&
+          (buffer ? rpq_need_wbb[e] : rpq_need_mshr[e])) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
+  endfunction
+
+  function automatic int rpq_class_entries(int cls);
+    int n = 0;
+    for (int e = 0; e < REPLAY_ENTRIES; e++) begin
+      if (rpq_valid[e] && int'(rpq_op[e].cls) == cls) n++;
+    end
+    return n;
   endfunction
 
   function automatic int rpq_limit_entries();
@@ -513,6 +542,9 @@ module tb_atc_tagpipe #(
         rpq_order[slot] = rpq_seq++;
       end
       rpq_reason[slot]   = out.reason;
+      rpq_need_mshr[slot] = out.park_mshr;
+      rpq_need_wbb[slot] = out.park_wbb;
+      if (out.park_mshr && out.park_wbb) double_claims++;
       rpq_inflight[slot] = 1'b0;
     end else if (out.kind == KIND_RETURN) begin
       class_returns++;
@@ -529,6 +561,8 @@ module tb_atc_tagpipe #(
       rpq_inflight[e] = 1'b0;
       rpq_op[e] = '{default: '0};
       rpq_reason[e] = PARK_MSHR;
+      rpq_need_mshr[e] = 1'b0;
+      rpq_need_wbb[e] = 1'b0;
       rpq_order[e] = 0;
     end
   endfunction
@@ -589,9 +623,12 @@ module tb_atc_tagpipe #(
             out.park_line[e] = 1'b1;
           end
         end
-        if (mshr_ok && rpq_waits(op, PARK_MSHR)) mshr_blocked++;
-        mshr_ok  = mshr_ok && !rpq_waits(op, PARK_MSHR);
-        wbb_ok   = wbb_ok && !rpq_waits(op, PARK_WBB_CAP);
+        if (mshr_ok && rpq_claimed(op, 1'b0)) mshr_blocked++;
+        if (wbb_ok && rpq_claimed(op, 1'b1)) wbb_blocked++;
+        mshr_ok = mshr_ok && !rpq_claimed(op, 1'b0);
+        wbb_ok  = wbb_ok && !rpq_claimed(op, 1'b1);
+        victim  = -1;
+        victim_dirty = 1'b0;
 
         // PDP draws on every completed lookup and ages before the lookup acts
         pdp_ages = 1'b0;
@@ -742,10 +779,22 @@ module tb_atc_tagpipe #(
         end
 
         // A replay keeps its entry when it waits again. A new request takes
-        // the free entry, under the limit part for a limit of its class.
+        // the free entry if its class holds fewer than four, and for a limit
+        // of its class only under the limit part. A limit park claims an
+        // MSHR for a read or a partial write with a way, and a buffer entry
+        // for a dirty victim or a bypassed write.
         limit = out.reason == PARK_MSHR || out.reason == PARK_WBB_CAP;
         if (out.kind == KIND_RETURN) begin
-          out.park = op.replay || (rpq_free_valid && (!limit || rpq_limit_room));
+          out.park = op.replay ||
+              (rpq_free_valid && rpq_cls_room[op.cls] && (!limit || rpq_limit_room));
+          if (!op.replay && rpq_free_valid && (!limit || rpq_limit_room) &&
+              !rpq_cls_room[op.cls]) begin
+            share_returns++;
+          end
+        end
+        if (out.park && limit) begin
+          out.park_mshr = op.op == OP_READ || (victim >= 0 && !op.full);
+          out.park_wbb  = victim_dirty || (op.op == OP_WRITE && victim < 0);
         end
         if (!out.park) begin
           out.park_arg  = '0;
@@ -963,10 +1012,14 @@ module tb_atc_tagpipe #(
       end
     end
     rpq_limit_room = rpq_limit_entries() < RPQ_LIMIT_ENTRIES;
+    for (int c = 0; c < CLASSES; c++) begin
+      rpq_cls_room[c] = rpq_class_entries(c) < RPQ_CLASS_ENTRIES;
+      if (!steady_env && $urandom_range(11) == 0) rpq_cls_room[c] = 1'b0;
+    end
     if (!steady_env && $urandom_range(19) == 0) rpq_free_valid = 1'b0;
     if (!steady_env && $urandom_range(9) == 0) rpq_limit_room = 1'b0;
-    rpq_mshr_block = pipe_s3.valid && rpq_waits(pipe_s3, PARK_MSHR);
-    rpq_wbb_block = pipe_s3.valid && rpq_waits(pipe_s3, PARK_WBB_CAP);
+    rpq_mshr_block = pipe_s3.valid && rpq_claimed(pipe_s3, 1'b0);
+    rpq_wbb_block = pipe_s3.valid && rpq_claimed(pipe_s3, 1'b1);
 
     mshr_free_valid = 1'b0;
     mshr_free_idx = '0;
@@ -1212,7 +1265,8 @@ module tb_atc_tagpipe #(
         s3_evict !== exp.evict || s3_evict_dirty !== exp.evict_dirty ||
         s3_evict_laddr !== exp.evict_laddr || s3_wbb_idx !== exp.wbb_idx ||
         s3_draw !== exp.draw || s3_park !== exp.park || s3_park_arg !== exp.park_arg ||
-        s3_park_line !== exp.park_line || s3_copy !== exp.copy || s3_copy_idx !== exp.copy_idx ||
+        s3_park_line !== exp.park_line || s3_park_mshr !== exp.park_mshr ||
+        s3_park_wbb !== exp.park_wbb || s3_copy !== exp.copy || s3_copy_idx !== exp.copy_idx ||
         s3_park_reason !== ((exp.kind == KIND_RETURN && pipe_s3.op != OP_MAINT) ? exp.reason : '0) ||
         s3_replay !== pipe_s3.replay || s3_rpq_idx !== (pipe_s3.replay ? pipe_s3.rpq_idx : '0)) begin
       $display(
@@ -1223,9 +1277,10 @@ module tb_atc_tagpipe #(
                exp.way, exp.mshr, exp.evict, exp.evict_dirty, exp.evict_laddr, exp.wbb_idx,
                exp.draw);
       $display(
-          "  park %0b/%0b reason %0d/%0d arg %0d/%0d line %b/%b copy %0b/%0b %0d/%0d replay %0b",
+          "  park %0b/%0b reason %0d/%0d arg %0d/%0d line %b/%b needs %0b%0b/%0b%0b copy %0b/%0b %0d/%0d replay %0b",
           s3_park, exp.park, s3_park_reason, exp.reason, s3_park_arg, exp.park_arg, s3_park_line,
-          exp.park_line, s3_copy, exp.copy, s3_copy_idx, exp.copy_idx, pipe_s3.replay);
+          exp.park_line, s3_park_mshr, s3_park_wbb, exp.park_mshr, exp.park_wbb, s3_copy, exp.copy,
+          s3_copy_idx, exp.copy_idx, pipe_s3.replay);
       $error("S3 outcome differs from the reference");
       errors++;
     end
@@ -1610,6 +1665,9 @@ module tb_atc_tagpipe #(
     replays_parked = 0;
     copies = 0;
     mshr_blocked = 0;
+    wbb_blocked = 0;
+    double_claims = 0;
+    share_returns = 0;
   endfunction
 
   function automatic string policy_name(int code);
@@ -1656,6 +1714,9 @@ module tb_atc_tagpipe #(
     require("replays that park again", replays_parked, 50);
     require("copies from the buffer", copies, 20);
     require("misses held for an older miss", mshr_blocked, 5);
+    require("requests held for an older buffer claim", wbb_blocked, 5);
+    require("limit parks that claim both", double_claims, 5);
+    require("returns for the class share", share_returns, 5);
     case (policy)
       POLICY_LRU, POLICY_SRRIP: begin
       end
