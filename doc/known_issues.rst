@@ -33,25 +33,6 @@ their room bit, and behind the write streamer the p99 from ARVALID reaches
 * ``isolation.drrip_writes``: p99 126 cycles, held up to 385 cycles
 * ``isolation.pdp_writes``: p99 126 cycles, held up to 434 cycles
 
-The two replay queue tests below check rules that the Interface
-specification added for the replay queue (claims on both resources of a
-waiting miss, and four entries a class). The RTL does not meet them yet.
-
-* ``replay_dual_claim``: a read whose victim is dirty, sent while its class
-  copies at MSHR MAX 2 and WB_CAP 1, is answered 12,624, 7,052 and 1,508
-  cycles after acceptance in the three rounds of seed 124 (bound 1,210).
-  While it waits, later requests of its class take an MSHR or the buffer
-  entry (162 of them in the first round), and later requests are answered
-  long before it.
-* ``replay_class_share``: with the streaming class at MSHR MAX 2 and four
-  reads of the other class parked behind a held bypassed write, the fourth
-  parked read is not looked up until the streamer frees an MSHR, and that
-  class's hits wait behind it for up to 46, 79 and 159 cycles in the three
-  rounds of seed 125 (limit 16). That class found fewer than the four
-  entries the streamer must leave it. With one parked read
-  (``replay_class_share.one_waiter``) the hits take at most 11 cycles and
-  the test passes.
-
 Mutants
 -------
 
@@ -86,10 +67,11 @@ Weaknesses
 * The unit benches of ``dv/unit`` are run by ``make unit`` and not in CI,
   because the target took 11.4 minutes with four jobs on a loaded machine,
   most of it building the tag pipeline bench.
-* While a waiting request of one class that met its class limit keeps its
-  entry, up to eight entries can wait on class limits (the specification
-  allows it, so that per-line order holds). A request of another class that
-  must wait can then find the queue full and go back to its class queue.
+* Waiting requests that met their class limit keep their entries, so up to
+  eight entries can wait on class limits (the specification allows it, so
+  that per-line order holds), at most four of them of one class. A request
+  of a third class that must wait can then find the queue full and go back
+  to its class queue.
 * The tag pipeline testbench models the replay queue at the level of parks,
   replays and leaves. Wake-ups, the arbiter's replay turn and the class
   release are checked only by the bound assertions in top-level tests.
