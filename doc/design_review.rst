@@ -260,3 +260,65 @@ again with the requirements by a reviewer who had no part in them.
        and room must not); a check in every test that READY and room change
        only at clock edges; ``room_ignored`` (the stall of a requester that
        ignores the room bits)
+
+Review of the replay queue limits
+---------------------------------
+
+A request that already waits and then meets its class limit while four
+entries wait on limits was settled in the specification, and the rule was
+read by a reviewer who had no part in it. The fix of its first finding was
+read again by a second reviewer, who found the last two rows in rules that
+were older than the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - Class A at MSHR maximum 1. Its read of X waits for a partial buffer
+       entry, then meets the limit with four limit entries of class A taken,
+       and waits uncounted for room. When A's MSHR frees, either the four
+       younger entries take it first (the oldest-first rule broken) or, if
+       the uncounted entry blocks them, nothing moves again.
+     - Hang or broken order
+     - The uncounted reason is gone. The read re-parks with its limit
+       reason and is counted, so the limit part can hold up to eight, and
+       new limit parks wait until it holds fewer than four.
+     - ``replay_room_mshr`` (the freed MSHR must go to the waiting read, not
+       to a newer miss of its class), ``replay_room_mshr.limit_first``,
+       ``replay_room_wb_cap`` and ``replay_room_wb_cap.limit_first``
+   * - 18
+     - With the uncounted reason, the park rule for new requests and the
+       class release did not say that they wait for it, so a held class
+       could take the limit entry that the waiting request needed.
+     - Unclear specification
+     - Gone with row 17.
+     - The assertion that a new limit park is taken only with fewer than
+       four limit entries, in every test
+   * - 19
+     - A class at its MSHR maximum and its buffer cap copies data. A read
+       with a dirty victim parks for an MSHR, replays and parks for a buffer
+       entry, and meanwhile a younger clean-victim read takes the MSHR; then
+       the other way round, for as long as the class streams.
+     - Starvation
+     - A limit park records both needs (an MSHR, a buffer entry). The
+       younger requests of the class are blocked from each resource that an
+       older entry needs, and an entry wakes only when every resource it
+       needs is free for its class.
+     - ``replay_dual_claim`` (the read is answered within a bound derived
+       from the class's open requests); ``rv1_single_id_quota``; the replay
+       checker's claim and ready assertions in every test
+   * - 20
+     - A class at MSHR maximum 2 sends two reads to each line and fills all
+       eight entries, so another class's read that must wait goes back to
+       its queue, and that class's later hits wait a memory latency.
+     - Broken isolation
+     - One class holds at most four entries. A new park of a class that
+       holds four goes back to its class queue.
+     - ``replay_class_share`` (four parked reads of the other class, whose
+       hits stay within 16 cycles), ``replay_class_share.one_waiter``
