@@ -1,4 +1,5 @@
-# Formal proofs of the order structures, the holding buffer and the schedulers.
+# Formal proofs of the order structures, the holding buffer, the schedulers and
+# the port answers.
 # Included from the top-level Makefile.
 # Each entry is a .sby file and one of its tasks; every task must end in PASS.
 
@@ -8,6 +9,7 @@ FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_JOBS := fe_order:prove fe_order:cover fe_hold:prove fe_hold:cover wbb:bmc wbb:cover wbb:prove
 FORMAL_JOBS += resp:rd_prove resp:rd_cover resp:wr_prove resp:wr_cover arb:prove arb:cover \
 	regs:prove regs:cover
+FORMAL_JOBS += ports:rd_bmc ports:rd_cover ports:wr_bmc ports:wr_cover
 
 .PHONY: formal
 
