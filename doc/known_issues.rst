@@ -55,10 +55,14 @@ Weaknesses
   spare (``make synth``), on the MSHR quota path from the reserve registers
   to ``alloc_ok``. Before repair of wide nets the worst slack is -1,716 ps.
   The full slice has not been laid out, only the 128 KiB build unit by unit.
-* Two proofs that the release needs are not written: that every accepted
-  request is answered exactly once and in per-ID order at the slice's
-  ports, and that a line is in at most one way and one MSHR. Both are
-  checked in simulation only (the scoreboard and the bound checkers).
+* The proof that every accepted request is answered exactly once and in
+  per-ID order at the slice's ports (``ports.sby``) is bounded: depth 10 for
+  reads and 11 for writes, at 4 read and 2 write trackers, two IDs and two
+  classes. Progress (every accepted request answered within a bound) is not
+  proved, and is checked in simulation only, by the port checker's
+  end-of-test assertion and the testbench's watchdog.
+* The proof that a line is in at most one way and one MSHR is not written.
+  It is checked in simulation only (the scoreboard and the bound checkers).
 * The equivalence checker found an array read in ``atc_frontend`` and one
   in ``atc_mshr`` whose index can pass the end of the array, which reads as
   x in the RTL. Both routed netlists were proved with that x free. No test

@@ -282,6 +282,15 @@ Property               Meaning
 ``wp_beat_held``       Assumed: a refused W beat read stays until granted
 =====================  ======================================================
 
+Port answers
+~~~~~~~~~~~~
+
+``ports.sby`` checks that the upstream port answers every accepted request
+once and in per-ID order, on the front end and the responses unit with the
+back end left free. It is bounded. Its properties, its back-end contract and
+the simulation checker that asserts both are described in the Verification
+plan, section Formal.
+
 Results
 ~~~~~~~
 
@@ -317,6 +326,18 @@ regs.sby       prove      k-induction, depth 2, unbounded  PASS     1 s
 regs.sby       cover      row held back, then taken        PASS     1 s
 =============  =========  ===============================  =======  ======
 
+The port tasks were run by hand with ``sby`` on the machine shared with
+other jobs (a load of about 20 on 8 cores) at the commit that added them.
+
+=============  =========  ===============================  =======  ======
+File           Task       Kind                             Result   Time
+=============  =========  ===============================  =======  ======
+ports.sby      rd_bmc     bounded, depth 10 from reset     PASS     172 s
+ports.sby      rd_cover   four cover statements, depth 10  PASS     99 s
+ports.sby      wr_bmc     bounded, depth 11 from reset     PASS     96 s
+ports.sby      wr_cover   five cover statements, depth 10  PASS     95 s
+=============  =========  ===============================  =======  ======
+
 We also ran the proofs on mutated copies. With mutant m30 the pointer keeps
 the granted entry, and ``rd_prove`` found a counterexample from reset at
 depth 6 (on the pointer shape). With mutant m08 the class arbiter turns into
@@ -335,10 +356,9 @@ Not proved
 ~~~~~~~~~~
 
 That every accepted request is answered exactly once and in per-ID order is
-checked in simulation only (``atc_resp_chk`` and the scoreboard). A proof on
-``atc_resp`` would need its neighbours' protocol (one result per allocation,
-heads that change only when their entry is sent) written as assumptions,
-which we have not done.
+proved only to a bounded depth, and only at the narrowed sizes (see the
+Verification plan, section Formal). That every accepted request is answered
+at all is checked in simulation only, at the end of each test.
 
 The MSHR file (``atc_mshr``) has no size parameter, and at 32 entries with
 their 512-bit line buffers a proof does not fit in minutes. A parameter for

@@ -575,6 +575,123 @@ Plusarg            Meaning
 ``+MAX_ERRORS``    Errors after which the test stops (default 30)
 =================  =========================================================
 
+Formal
+------
+
+The unit proofs are described in the Sign-off document, section Formal.
+This section covers the proof of the port answers and its checker.
+
+``ports.sby`` checks the rule of the Interface specification, section
+Ordering, at the upstream port: every request accepted on AR or AW is
+answered once (one R burst ending in RLAST, or one B), and the answers of one
+ID on one channel come in acceptance order. The formal top
+(``atc_ports_fv``) holds ``atc_frontend`` and ``atc_resp``, wired as
+``atc_slc`` wires them. Everything behind them (tag pipeline, data unit, MSHR
+file, write-back buffer) is left out, and its signals into the two units are
+free inputs, held only by the back-end contract below. The issue arbiter of
+the front end drives nothing that the properties see, so Yosys removes it.
+
+The units have no size parameters, so the script narrows the shared
+constants before it reads the RTL: 4 read and 2 write trackers, 2 classes
+and 1-bit IDs (the ports keep their widths). The requester is limited to IDs
+0 and 1, classes 0 and 1, two lines (address bits 47 to 10 zero) and bursts
+of up to four beats, with the slice ID strapped to 0, the tracker quotas at
+their reset values and the data inputs tied to zero. The reorder buffer and
+the write data buffer are the free-data stand-in (``atc_ram_1r1w_free.sv``).
+
+Only a bounded proof finishes in the time CI allows. Unrolling gets about
+twice as slow with every step (the read task reached step 11 in 160 s on a
+loaded machine). abc pdr did not finish in five minutes, and k-induction
+would need lemmas on the order links of both units, which are not written.
+The read task runs to
+depth 10 from reset and the write task to depth 11. That is enough for a
+full tracker file with a request waiting in the holding buffer, two
+answers of one ID in order, a four-beat error burst and a write waiting for
+an MSHR, as the cover tasks show (steps 5 to 9), but not for everything
+that can happen later.
+
+The port properties are in ``atc_ports_order_prop``, one copy a channel. It
+counts the requests of each ID accepted and not yet answered, and those not
+yet in a tracker. One request is watched: the one accepted when the free
+input ``pick`` is high (the read in ``rd_bmc``, the write in ``wr_bmc``). At
+its handshake the property module records its ID, its length, the error it
+must get (SLVERR for AxLEN > 0, DECERR for a slice mismatch) and how many
+older requests of its ID are unanswered. It finds the watched request's
+tracker entry by counting the requests of its ID that leave the holding
+buffer ahead of it, and marks the output register as holding it when the
+responses unit loads that entry.
+
+=====================  ======================================================
+Property               Meaning
+=====================  ======================================================
+``pa_answer_open``     An R beat or a B carries an ID with an accepted,
+                       unanswered request
+``pa_enter_held``      A request enters a tracker only if one of its ID waits
+``pa_order``           When an answer of the watched request's ID ends, it is
+                       the watched request's exactly when every older request
+                       of that ID has been answered
+``pa_beats``           The watched read has ARLEN + 1 beats with its ID, and
+                       RLAST on the last only
+``pa_error``           A watched burst or slice mismatch is answered SLVERR or
+                       DECERR on every beat
+``pf_rid``             Formal only: R beats carry only the IDs in use
+``pf_bid``             Formal only: Bs carry only the IDs in use
+=====================  ======================================================
+
+A duplicate answer fails ``pa_order`` or, once nothing of its ID is left,
+``pa_answer_open``. A request that is never answered fails none of them,
+which is why progress is checked separately, in simulation.
+
+The back-end contract is in ``atc_ports_env_prop``. It keeps, for every
+tracker entry, whether its completion is due (set when the responses unit is
+told of an entry without an error) and whether a write has passed S3.
+
+=====================  ======================================================
+Assumption             Meaning
+=====================  ======================================================
+``pe_rd_d3_due``       A D3 line comes only for a read whose completion is due
+``pe_rd_wait_due``     A read waits for an MSHR in S3 (allocate, merge or
+                       bypass) only if its completion is due, which ends it
+``pe_rd_once``         Not both for one read in one cycle
+``pe_mshr_held``       ``mshr_done`` stays high while a read waits for that
+                       MSHR in the responses unit
+``pe_wr_pass``         A write passes S3 (any outcome but a return) once,
+                       only with its completion due and its data and line
+                       order in (``wr_ready`` of the front end)
+``pe_wr_d4_due``       A D4 write completion only for a passed, due write
+``pe_wr_bdone_due``    A bypass B only for a passed, due write
+``pe_wr_once``         No two completions of one write in one cycle
+``pe_install_op``      Only the install operation ends in ``KIND_INSTALL``
+=====================  ======================================================
+
+In simulation ``dv/checkers/atc_ports_chk.sv`` is bound into ``atc_slc``.
+It instantiates both property modules, the order module for R and B with
+8-bit IDs and with ``pick`` tied high (each channel watches the next request
+accepted after its watched one is answered), and the contract module on the
+real signals of the back end, so every assumption above is an assertion in
+every top-level test. At the end of a test a final assertion
+(``a_ports_drained``) requires every accepted request to have been
+answered, and the checker prints how many answers it saw and watched. Tests
+that end normally drain the requester before they finish. Progress, which
+the proof does not show, rests on this check and on the testbench's
+watchdog.
+
+With the checker, the whole test list passed in Verilator apart from the
+nine isolation tests listed in the known issues (81 passed), and every
+passing test ended with nothing unanswered. In the event simulator
+``smoke``, ``random_multi.few_ids``, ``random_multi.single_id``, ``errors``,
+``reset_mid`` and ``rv2_partial_burst`` passed. ``random_multi.few_ids``
+watched about 140 reads and 150 writes of its 2,500 reads and 1,600 writes.
+
+To see that the checks can fail, we took a copy of the RTL in which the R
+scheduler of ``atc_resp`` ignores ``rd_head``, so a younger read of an ID can
+be sent first. ``rd_bmc`` found a counterexample to ``pa_order`` at step 7.
+``random_multi.few_ids`` failed ``u_ports_chk.u_rd.pa_order`` in both
+simulators, beside the order checks of the front end and the responses
+unit (in Verilator with ``+verilator+error+limit+200``, because it stops at
+the first failed assertion), and in the event simulator also
+``a_ports_drained`` at the end.
+
 Not covered here
 ----------------
 
