@@ -12,6 +12,8 @@ rd_bmc: depth 10
 wr_bmc: depth 11
 cover: mode cover
 cover: depth 10
+# A trace of this design takes about a minute to write as VCD
+cover: vcd off
 timeout 240
 
 [engines]
