@@ -326,16 +326,17 @@ regs.sby       prove      k-induction, depth 2, unbounded  PASS     1 s
 regs.sby       cover      row held back, then taken        PASS     1 s
 =============  =========  ===============================  =======  ======
 
-The port tasks were run by hand with ``sby`` on the machine shared with
-other jobs (a load of about 20 on 8 cores) at the commit that added them.
+The port tasks were run with ``make formal FORMAL_JOBS=...`` at the commit
+that added them, one after another, on the machine shared with other jobs
+(a load of about 21 on 8 cores). Together they took 362 s.
 
 =============  =========  ===============================  =======  ======
 File           Task       Kind                             Result   Time
 =============  =========  ===============================  =======  ======
-ports.sby      rd_bmc     bounded, depth 10 from reset     PASS     172 s
-ports.sby      rd_cover   four cover statements, depth 10  PASS     99 s
-ports.sby      wr_bmc     bounded, depth 11 from reset     PASS     96 s
-ports.sby      wr_cover   five cover statements, depth 10  PASS     95 s
+ports.sby      rd_bmc     bounded, depth 10 from reset     PASS     114 s
+ports.sby      rd_cover   four cover statements, depth 10  PASS     90 s
+ports.sby      wr_bmc     bounded, depth 11 from reset     PASS     102 s
+ports.sby      wr_cover   five cover statements, depth 10  PASS     56 s
 =============  =========  ===============================  =======  ======
 
 We also ran the proofs on mutated copies. With mutant m30 the pointer keeps
