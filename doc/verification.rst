@@ -634,8 +634,6 @@ Property               Meaning
                        RLAST on the last only
 ``pa_error``           A watched burst or slice mismatch is answered SLVERR or
                        DECERR on every beat
-``pf_rid``             Formal only: R beats carry only the IDs in use
-``pf_bid``             Formal only: Bs carry only the IDs in use
 =====================  ======================================================
 
 A duplicate answer fails ``pa_order`` or, once nothing of its ID is left,

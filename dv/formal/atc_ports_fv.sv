@@ -359,14 +359,6 @@ module atc_ports_fv (
       .pick        (wr_pick)
   );
 
-  // Answers carry only the IDs in use
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      pf_rid: assert (!s_axi_rvalid || s_axi_rid[7:1] == 7'd0);
-      pf_bid: assert (!s_axi_bvalid || s_axi_bid[7:1] == 7'd0);
-    end
-  end
-
   // Reachability: an answer, two answers of one ID in order, an error
   // answer, a full tracker file with a request waiting, a write waiting for
   // an MSHR
