@@ -603,12 +603,11 @@ Only a bounded proof finishes in the time CI allows. Unrolling gets about
 twice as slow with every step (the read task reached step 11 in 160 s on a
 loaded machine). abc pdr did not finish in five minutes, and k-induction
 would need lemmas on the order links of both units, which are not written.
-The read task runs to
-depth 10 from reset and the write task to depth 11. That is enough for a
-full tracker file with a request waiting in the holding buffer, two
-answers of one ID in order, a four-beat error burst and a write waiting for
-an MSHR, as the cover tasks show (steps 5 to 9), but not for everything
-that can happen later.
+The read task runs to depth 10 from reset and the write task to depth 11.
+That is enough for a full tracker file with a request waiting in the
+holding buffer, two answers of one ID in order, a four-beat error burst and
+a write waiting for an MSHR, as the cover tasks show (steps 5 to 9), but
+not for everything that can happen later.
 
 The port properties are in ``atc_ports_order_prop``, one copy a channel. It
 counts the requests of each ID accepted and not yet answered, and those not
@@ -637,8 +636,7 @@ Property               Meaning
 =====================  ======================================================
 
 A duplicate answer fails ``pa_order`` or, once nothing of its ID is left,
-``pa_answer_open``. A request that is never answered fails none of them,
-which is why progress is checked separately, in simulation.
+``pa_answer_open``.
 
 The back-end contract is in ``atc_ports_env_prop``. It keeps, for every
 tracker entry, whether its completion is due (set when the responses unit is
@@ -661,6 +659,12 @@ Assumption             Meaning
 ``pe_wr_once``         No two completions of one write in one cycle
 ``pe_install_op``      Only the install operation ends in ``KIND_INSTALL``
 =====================  ======================================================
+
+The proof leaves out the data, which the scoreboard checks, and the issue
+arbiter and the back end, which decide when a completion comes. It covers
+no more than two IDs, two classes, the narrowed tracker counts and bursts
+of four beats, and nothing beyond its depth. It shows nothing about
+progress: a request that is never answered breaks no property above.
 
 In simulation ``dv/checkers/atc_ports_chk.sv`` is bound into ``atc_slc``.
 It instantiates both property modules, the order module for R and B with
