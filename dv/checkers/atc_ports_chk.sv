@@ -125,15 +125,6 @@ module atc_ports_chk (
   int rd_watched;
   int wr_watched;
 
-  always_comb begin
-    rd_open = 0;
-    wr_open = 0;
-    for (int i = 0; i < 256; i++) begin
-      rd_open += int'(u_rd.open_cnt[i]);
-      wr_open += int'(u_wr.open_cnt[i]);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_answers <= 0;
@@ -152,9 +143,14 @@ module atc_ports_chk (
     end
   end
 
-  // A test that ends normally has drained the slice, so every accepted
-  // request has had its answer
+  // Every accepted request answered by the end of the test
   final begin
+    rd_open = 0;
+    wr_open = 0;
+    for (int i = 0; i < 256; i++) begin
+      rd_open += int'(u_rd.open_cnt[i]);
+      wr_open += int'(u_wr.open_cnt[i]);
+    end
     $display("ports: %0d R bursts and %0d Bs, %0d and %0d of them watched, %0d and %0d unanswered",
              rd_answers, wr_answers, rd_watched, wr_watched, rd_open, wr_open);
     a_ports_drained : assert (rd_open == 0 && wr_open == 0);
