@@ -328,14 +328,14 @@ regs.sby       cover      row held back, then taken        PASS     1 s
 
 The port tasks were run with ``make formal FORMAL_JOBS=...`` at the commit
 that added them, one after another, on the machine shared with other jobs
-(a load of about 21 on 8 cores). Together they took 362 s.
+(a load of about 21 on 8 cores). Together they took 309 s.
 
 =============  =========  ===============================  =======  ======
 File           Task       Kind                             Result   Time
 =============  =========  ===============================  =======  ======
-ports.sby      rd_bmc     bounded, depth 10 from reset     PASS     114 s
+ports.sby      rd_bmc     bounded, depth 10 from reset     PASS     60 s
 ports.sby      rd_cover   four cover statements, depth 10  PASS     90 s
-ports.sby      wr_bmc     bounded, depth 11 from reset     PASS     102 s
+ports.sby      wr_bmc     bounded, depth 11 from reset     PASS     103 s
 ports.sby      wr_cover   five cover statements, depth 10  PASS     56 s
 =============  =========  ===============================  =======  ======
 
