@@ -697,8 +697,8 @@ the first failed assertion), and in the event simulator also
 The contract assertions were tried the same way, on a copy in which the
 data unit reports a D4 completion for every write, also for those that wait
 for an MSHR or bypass. ``random_multi.few_ids`` in the event simulator
-failed ``pe_wr_d4_due``, ``pe_wr_bdone_due`` and ``pe_wr_pass`` (a write sent
-before its older same-line write had passed S3), and ``a_ports_drained``.
+failed ``pe_wr_d4_due``, ``pe_wr_bdone_due``, ``pe_wr_pass`` and
+``a_ports_drained``, beside the order and issue checks of the front end.
 
 Not covered here
 ----------------
