@@ -601,8 +601,10 @@ the write data buffer are the free-data stand-in (``atc_ram_1r1w_free.sv``).
 
 Only a bounded proof finishes in the time CI allows. Unrolling gets about
 twice as slow with every step (the read task reached step 11 in 160 s on a
-loaded machine). abc pdr did not finish in five minutes, and k-induction
-would need lemmas on the order links of both units, which are not written.
+loaded machine). Run outside CI for 15 minutes, abc pdr proved
+``pa_enter_held`` of both channels unbounded but none of the other
+properties, and k-induction would need lemmas on the order links of both
+units, which are not written.
 The read task runs to depth 10 from reset and the write task to depth 11.
 That is enough for a full tracker file with a request waiting in the
 holding buffer, two answers of one ID in order, a four-beat error burst and
