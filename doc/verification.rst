@@ -642,8 +642,7 @@ the unit's bound checkers, and ends with a line that starts with ``PASS``.
 The command that builds and runs a bench, from the repository root, is on
 its first line.
 
-=========  ===============================================  
-
+=========  ===============================================  =======
 Bench      Units                                            SET_W
 =========  ===============================================  =======
 data       ``atc_data``, ``atc_dwq``, SECDED encoder and    7
@@ -676,7 +675,7 @@ machine (a load of about 20 on eight cores), 9.8 of them in the tag pipeline
 bench's build. All six benches passed. A second run with no source changed
 skips the builds and took 39 seconds. CI does not run the target, because a
 clean build takes too long there.
-=======
+
 Formal
 ------
 
