@@ -28,7 +28,11 @@ cores.
 
 It leaves out errors, ECC, class quotas, maintenance and more than one set.
 With three outstanding requests it ran past five minutes, so it was cut to
-two.
+two. Because it has no class quotas, it also leaves out the replay queue's
+limit rules (the limit part, a waiting miss's claims on both an MSHR and a
+buffer entry, and four entries a class). Those are checked by the replay
+checker's assertions in every top-level test and by the directed replay
+tests, not by a model.
 
 Pipeline model
 --------------
