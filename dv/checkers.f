@@ -17,3 +17,4 @@ dv/formal/atc_fe_order_prop.sv
 dv/formal/atc_hold_prop.sv
 dv/formal/atc_rr_fair_prop.sv
 dv/formal/atc_wbb_prop.sv
+dv/formal/atc_lines_prop.sv
