@@ -18,6 +18,9 @@ module atc_lines_prop #(
     input logic [              5:0] s3_idx,
     input logic [              2:0] s3_kind,
     input logic [              3:0] s3_way,
+    input logic [             15:0] elig_ways,
+    input logic [             15:0] victim,
+    input logic                     victim_found,
     input logic [16*(41-SET_W)-1:0] row_c,
     input logic                     tag_wr_en,
     input logic [16*(41-SET_W)-1:0] row_new,
@@ -101,6 +104,12 @@ module atc_lines_prop #(
   assign victim_kind = s3_valid && (s3_kind == KIND_ALLOC || s3_kind == KIND_FULL_WRITE);
   assign s3_install = s3_valid && s3_op == OP_INSTALL;
 
+  // The replacement engine offers one eligible way, or none and says so.
+  // The proof leaves the victim free under this rule.
+  `ATC_ASSUME(ln_victim_shape,
+              (victim & ~elig_ways) == '0 && (victim & (victim - 1'b1)) == '0 &&
+              victim_found == (victim != '0))
+
   // Rows read before the init sweep hold anything, so init rows are left out
   `ATC_ASSERT(ln_s2_tags_unique, !s2_valid || s2_op == OP_INIT || tags_unique(s2_row))
   `ATC_ASSERT(ln_s3_tags_unique, !s3_valid || s3_op == OP_INIT || tags_unique(row_c))
@@ -130,6 +139,9 @@ bind atc_slc atc_lines_prop #(
     .s3_idx      (u_tag.s3_idx),
     .s3_kind     (u_tag.s3_kind),
     .s3_way      (u_tag.s3_way),
+    .elig_ways   (u_tag.elig_ways),
+    .victim      (u_tag.victim),
+    .victim_found(u_tag.victim_found),
     .row_c       (u_tag.row_c),
     .tag_wr_en   (u_tag.tag_wr_en),
     .row_new     (u_tag.row_new),
