@@ -1,4 +1,5 @@
-# Formal proofs of the order structures, the holding buffer and the schedulers.
+# Formal proofs of the order structures, the holding buffer, the schedulers and
+# the line placement rules.
 # Included from the top-level Makefile.
 # Each entry is a .sby file and one of its tasks; every task must end in PASS.
 
@@ -7,7 +8,7 @@ BUILD ?= build
 FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_JOBS := fe_order:prove fe_order:cover fe_hold:prove fe_hold:cover wbb:bmc wbb:cover wbb:prove
 FORMAL_JOBS += resp:rd_prove resp:rd_cover resp:wr_prove resp:wr_cover arb:prove arb:cover \
-	regs:prove regs:cover
+	regs:prove regs:cover lines:cam lines:rows lines:cover
 
 .PHONY: formal
 
