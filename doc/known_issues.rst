@@ -55,10 +55,15 @@ Weaknesses
   spare (``make synth``), on the MSHR quota path from the reserve registers
   to ``alloc_ok``. Before repair of wide nets the worst slack is -1,716 ps.
   The full slice has not been laid out, only the 128 KiB build unit by unit.
-* Two proofs that the release needs are not written: that every accepted
-  request is answered exactly once and in per-ID order at the slice's
-  ports, and that a line is in at most one way and one MSHR. Both are
-  checked in simulation only (the scoreboard and the bound checkers).
+* The proof that every accepted request is answered exactly once and in
+  per-ID order at the slice's ports is not written. It is checked in
+  simulation only (the scoreboard and the bound checkers).
+* The proof that a line is in at most one way and one MSHR, and that a
+  reserved way is never a victim, is bounded, not unbounded: depth 14 for
+  the MSHR and victim rules and depth 10, with way masks within four ways,
+  for the tag rules (Sign-off, Formal, Lines in ways and MSHRs). It runs at
+  a small size (two sets, a few tags, four MSHRs) with the victim choice
+  left free under a rule that simulation asserts.
 * The equivalence checker found an array read in ``atc_frontend`` and one
   in ``atc_mshr`` whose index can pass the end of the array, which reads as
   x in the RTL. Both routed netlists were proved with that x free. No test

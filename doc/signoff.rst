@@ -5,8 +5,9 @@ Two make targets back the sign-off of the RTL on top of the self-checking
 tests. ``make coverage`` measures which lines and branches of ``rtl/*.v`` the
 top-level tests reach and whether the cover points of the Verification plan
 are hit. ``make formal`` proves the ordering rules of the front end trackers
-and of the write-back buffer, and the round-robin bounds of the schedulers,
-with SymbiYosys. Both targets live in their own
+and of the write-back buffer and the round-robin bounds of the schedulers,
+and checks the line placement rules of the tag pipeline and the MSHR file to
+a bounded depth, with SymbiYosys. Both targets live in their own
 make includes, ``dv/coverage/coverage.mk`` and ``dv/formal/formal.mk``.
 
 Three more targets sign off the netlist, outside CI. ``make pnr`` lays out
@@ -282,6 +283,127 @@ Property               Meaning
 ``wp_beat_held``       Assumed: a refused W beat read stays until granted
 =====================  ======================================================
 
+Lines in ways and MSHRs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The Interface specification (Lookups) says that a line is in at most one way
+and in at most one MSHR, and that a way reserved for a pending fill is never
+chosen as a victim. Both are decided in S3 from lookups made in S2 and
+corrected for the operation one ahead, so ``lines.sby`` checks them on
+``atc_tagpipe`` and ``atc_mshr`` together, wired as in the slice. The S3
+decision, the row forwarding, the CAM corrections and the MSHR entries are
+the RTL itself. The property module ``atc_lines_prop`` is the one bound into
+every slice in simulation.
+
+The tag and state RAMs are replaced by ``atc_ram_1r1w_rows.sv``, which keeps
+the contents of rows 0 and 1 and reads free data elsewhere. The rows start
+cleared, as the init sweep leaves them. Every line that is issued lies in
+set 0 or 1, with a tag below 3 (``cam``) or below 2 (``rows`` and
+``cover``), so the same line, two lines of one set and two sets all meet.
+``SET_W`` is 36, which leaves a 3-bit tag. The logic is the same at every
+``SET_W`` and only the widths of the tag and set fields change. At
+``SET_W`` 6, the smallest that elaborates (the leader-set compare needs six
+bits), the same check ran slower in the steps we compared, and the run time
+is set mostly by the number of ways a victim may take (below). The line
+data of the MSHRs and the write data are cut away because no property reads
+them.
+
+The environment is free apart from the assumptions below.
+
+=====================  =====================================================
+Assumption             Meaning
+=====================  =====================================================
+Reset                  In the first cycle only, and no row is written in it.
+                       The rows are not reset, and a later reset would need
+                       the init sweep, which is left out.
+Operations             One a cycle: a read, a write, an install or a
+                       maintenance lookup. No init row, which would clear
+                       rows under pending MSHRs (the slice never does), and
+                       no state row, which only touches replacement state.
+Lines                  In set 0 or 1, with a tag below 3 or 2 (above)
+Installs               Only of an entry that the MSHR file offers on
+                       ``inst_req``, as the arbiter grants it. The install
+                       is issued in its grant cycle, one cycle earlier than
+                       in the slice.
+MSHRs                  Allocations only into MSHRs 0 to 3, as a quota of four
+                       would hold them. The quota answer is otherwise free.
+``ln_victim_shape``    The victim is one eligible way, or none, and
+                       ``victim_found`` says which. The replacement engine
+                       is cut out, and the rule is asserted in every
+                       simulation test instead.
+Way masks              ``rows`` and ``cover`` only: within ways 0 to 3
+                       (below)
+=====================  =====================================================
+
+Everything else is free in every cycle: the class, the way masks, the
+policy and the learned values, the replay queue's answers (a park, a line
+wait, room), the write-back buffer's CAM, free entry and caps, fill beats,
+buffer copies and read copies for any MSHR at any time, the fill status and
+dirty flag of an install (a failed install writes no tag) and the poison
+events. Each of
+these only chooses among outcomes that the S3 decision already allows, so
+leaving them free adds behaviour and takes none away.
+
+=============================  ==============================================
+Property                       Meaning
+=============================  ==============================================
+``ln_s2_tags_unique``          No two valid ways hold one tag in the row that
+                               S2 sees (after forwarding)
+``ln_s3_tags_unique``          The same for the row that S3 decides on
+``ln_write_tags_unique``       The same for the row that S3 writes
+``lf_row0_unique``,            The same for rows 0 and 1 of the RAM, also in
+``lf_row1_unique``             reset (formal only)
+``ln_mshr_unique``             No two MSHRs in the CAM hold one line. Bypass
+                               MSHRs count, since a read merges into them.
+``ln_victim_not_reserved``     An allocation or full write never takes a way
+                               that an MSHR in the CAM reserves
+``ln_s3_way_or_mshr``,         A line valid in a way of the row that S3 sees
+``ln_write_way_or_mshr``,      or writes, or in a RAM row, is in no MSHR of
+``lf_row*_way_or_mshr``        the CAM (the MSHR whose install writes the row
+                               aside)
+=============================  ==============================================
+
+An MSHR leaves the CAM when its install passes S3 and stays valid until its
+waiting reads are copied. The same line may then miss again into a second
+MSHR, so "at most one MSHR" is stated on the CAM, which is what every
+lookup searches. The way-or-MSHR rule goes further than the specification:
+a line that is valid in a way is in no MSHR of the CAM at all, bypass MSHRs
+included, because a lookup that hits never allocates and a line in the CAM
+is installed only by its own MSHR.
+
+The proof is bounded. ``cam`` checks the MSHR and victim rules with all 16
+ways to depth 14, and ``rows`` checks every rule with the way masks held to
+ways 0 to 3 to depth 10. A depth of 10 covers a miss, its fill and a second
+lookup of the line right behind its install: after reset in step 0, a miss
+issued in step 1 allocates in S3 in step 3, a buffer copy completes it in
+step 4, its install is granted in step 5 and passes S3 in step 7, and a
+lookup of the same line issued in step 6 meets the install in S2 and S3 in
+step 7 and decides in step 8. Assertions are sampled at the clock edge, so
+a failure in step 8 shows in step 9, the last of the ten. The cover task
+reaches these states, which shows that the properties are not vacuous:
+
+=============================  ==============================================
+Cover                          Reached
+=============================  ==============================================
+``lc_meet``                    Two lookups of one line in S2 and S3
+``lc_install_then_hit``        A lookup right behind the install of its line
+                               hits the installed way
+``lc_merge_behind_alloc``      A miss merges into the MSHR that the lookup
+                               ahead of it allocated
+``lc_alloc_beside_pending``    An allocation in a set with a reserved way
+=============================  ==============================================
+
+We first wrote induction lemmas that tie each stage's view to the rows and
+the CAM (S2 row, forwarded row, corrected hits, CAM hit and pending mask,
+installs in flight). With them, k-induction at depth 2 ran for 6 minutes
+without an answer and abc pdr for 3 minutes without converging, so the
+lemmas were dropped and the proof is bounded. With all 16 ways the tag
+rules took over a minute a step from step 8 on, which is why ``rows`` holds
+the way masks to four ways. The proof leaves out init and state rows, a
+reset after the first cycle, the replacement policy itself (the victim is
+free under ``ln_victim_shape``), the write-back buffer and the replay queue
+(free answers), and everything about data.
+
 Results
 ~~~~~~~
 
@@ -317,6 +439,27 @@ regs.sby       prove      k-induction, depth 2, unbounded  PASS     1 s
 regs.sby       cover      row held back, then taken        PASS     1 s
 =============  =========  ===============================  =======  ======
 
+The line placement tasks were run with ``sby`` directly on the shared
+machine, two at a time, at the commit that added them.
+
+=============  =====  ===================================  =======  ======
+File           Task   Kind                                 Result   Time
+=============  =====  ===================================  =======  ======
+lines.sby      cam    bounded, depth 14, 16 ways           PASS     61 s
+lines.sby      rows   bounded, depth 10, ways 0 to 3       PASS     138 s
+lines.sby      cover  four cover statements, <= 9          PASS     31 s
+=============  =====  ===================================  =======  ======
+
+Faults put into copies of the RTL were found by these tasks. With the
+pending-way correction of S3 dropped (``pend_c`` without
+``prev_pend_set_reg``), ``cam`` fails ``ln_victim_not_reserved`` at step
+5. With the hit correction dropped for a line that the operation ahead
+wrote (no ``prev_tag_set_reg`` term), ``rows`` fails
+``ln_write_tags_unique`` at step 5. In simulation, random_multi.few_ids
+finds each rule of ``atc_lines_prop`` with one of six such faults, and the
+pending-way fault is found by ``ln_victim_not_reserved`` alone, since the
+older ``a_victim_eligible`` checks against the corrected mask.
+
 We also ran the proofs on mutated copies. With mutant m30 the pointer keeps
 the granted entry, and ``rd_prove`` found a counterexample from reset at
 depth 6 (on the pointer shape). With mutant m08 the class arbiter turns into
@@ -341,12 +484,12 @@ heads that change only when their entry is sent) written as assumptions,
 which we have not done.
 
 The MSHR file (``atc_mshr``) has no size parameter, and at 32 entries with
-their 512-bit line buffers a proof does not fit in minutes. A parameter for
-the entry count in ``atc_mshr`` and ``atc_mshr_entry`` (with the CAM and free
-index widths following it) would allow a proof at 4 entries. Its uniqueness
-rule (never two visible entries of one line) is also decided in the tag
-pipeline, so at the unit level it would be an assumption, and it stays with
-the simulation checker ``atc_mshr_chk``.
+their 512-bit line buffers a proof of the whole unit does not fit in
+minutes. Its uniqueness rule (never two entries of one line in the CAM) is
+decided in the tag pipeline and is checked together with it by
+``lines.sby``, bounded and with allocations held to four entries. The rest
+of the unit (fill order, copies, quotas, the poison table) stays with the
+simulation checker ``atc_mshr_chk``.
 
 The data write queue credits are shared by the arbiter, the data unit and the
 queue. ``atc_dwq`` alone only sees pushes, so an overflow proof needs the

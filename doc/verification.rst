@@ -94,6 +94,19 @@ Checks made on every cycle, in every test:
   an ID is never reused while outstanding, a line is never written back while
   an older write-back of it has no B, and a line is never fetched while a
   write-back of it has no B.
+* Inside the slice, a line is in at most one valid way of the tag row that
+  S2 reads, that S3 decides on and that S3 writes, in at most one MSHR of
+  the CAM, and never in a valid way and in an MSHR of the CAM at once (the
+  MSHR whose install writes the row is left out in that cycle). An
+  allocation or a full write never takes a way that an MSHR of the CAM
+  reserves. The reserved ways are read from the MSHR entries, not from the
+  pending mask that S3 corrects, so a fault in that correction is caught.
+  The property module ``atc_lines_prop`` holds these rules and is bound
+  into the slice. An MSHR leaves the CAM when its install passes S3 but
+  stays valid until its waiting reads are copied, and by then the same line
+  may have missed again into a second MSHR, so the rule counts the CAM and
+  not every valid MSHR. The Sign-off document (Formal, Lines in ways and
+  MSHRs) gives the bounded proof of the same rules.
 
 Tests
 -----
@@ -207,8 +220,9 @@ Data, per-ID order and per-class allocation  random_multi and its variants
 with many requesters
 Every read returns the latest write          lru_exact, random_multi
 A line in at most one way and one MSHR, no   lru_exact (exact victims),
-pending victim, no allocation outside the    random_multi (scoreboard)
-mask
+pending victim, no allocation outside the    random_multi (scoreboard),
+mask                                         ``atc_lines_prop`` in every
+                                             test, ``formal.lines.*``
 Zero way mask                                lru_exact, random_multi.bstall
 Read of a dirty line in the write-back       wbb_copy_poll, corner_wbb_read,
 buffer while memory stalls                   random_multi.bstall,
