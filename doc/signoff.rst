@@ -439,15 +439,16 @@ regs.sby       prove      k-induction, depth 2, unbounded  PASS     1 s
 regs.sby       cover      row held back, then taken        PASS     1 s
 =============  =========  ===============================  =======  ======
 
-The line placement tasks were run with ``sby`` directly on the shared
-machine, two at a time, at the commit that added them.
+The line placement tasks were measured with ``make formal`` restricted to
+them (``FORMAL_JOBS`` on the command line), on the shared machine beside
+other jobs, at the commit that added them.
 
 =============  =====  ===================================  =======  ======
 File           Task   Kind                                 Result   Time
 =============  =====  ===================================  =======  ======
-lines.sby      cam    bounded, depth 14, 16 ways           PASS     61 s
-lines.sby      rows   bounded, depth 10, ways 0 to 3       PASS     138 s
-lines.sby      cover  four cover statements, <= 9          PASS     31 s
+lines.sby      cam    bounded, depth 14, 16 ways           PASS     54 s
+lines.sby      rows   bounded, depth 10, ways 0 to 3       PASS     120 s
+lines.sby      cover  four cover statements, <= 9          PASS     38 s
 =============  =====  ===================================  =======  ======
 
 Faults put into copies of the RTL were found by these tasks. With the
