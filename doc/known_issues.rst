@@ -61,8 +61,12 @@ Weaknesses
   classes. Progress (every accepted request answered within a bound) is not
   proved, and is checked in simulation only, by the port checker's
   end-of-test assertion and the testbench's watchdog.
-* The proof that a line is in at most one way and one MSHR is not written.
-  It is checked in simulation only (the scoreboard and the bound checkers).
+* The proof that a line is in at most one way and one MSHR, and that a
+  reserved way is never a victim, is bounded, not unbounded: depth 14 for
+  the MSHR and victim rules and depth 10, with way masks within four ways,
+  for the tag rules (Sign-off, Formal, Lines in ways and MSHRs). It runs at
+  a small size (two sets, a few tags, four MSHRs) with the victim choice
+  left free under a rule that simulation asserts.
 * The equivalence checker found an array read in ``atc_frontend`` and one
   in ``atc_mshr`` whose index can pass the end of the array, which reads as
   x in the RTL. Both routed netlists were proved with that x free. No test

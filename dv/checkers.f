@@ -20,3 +20,4 @@ dv/formal/atc_ports_env_prop.sv
 dv/formal/atc_ports_prop.sv
 dv/formal/atc_rr_fair_prop.sv
 dv/formal/atc_wbb_prop.sv
+dv/formal/atc_lines_prop.sv
