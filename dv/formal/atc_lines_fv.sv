@@ -35,6 +35,7 @@ module atc_lines_fv (
     input logic        rpq_limit_room,
     input logic        rpq_mshr_block,
     input logic        rpq_wbb_block,
+    input logic [15:0] rpq_cls_room,
 
     // Learned values
     input logic [    15:0] lrn_psel_msb,
@@ -133,6 +134,8 @@ module atc_lines_fv (
   logic        s3_draw;
   logic        s3_park;
   logic [ 2:0] s3_park_reason;
+  logic        s3_park_mshr;
+  logic        s3_park_wbb;
   logic [ 4:0] s3_park_arg;
   logic [ 7:0] s3_park_line;
   logic        s3_replay;
