@@ -337,6 +337,7 @@ module atc_mshr #(
   reg                 copy_widens;
   reg [          1:0] widen;
   reg                 pool_ok_keep;
+  reg                 pool_ok_plus;
   reg                 pool_ok_alloc;
   reg [  CLASSES-1:0] below_reserve;
   reg [  CLASSES-1:0] below_max;
@@ -360,11 +361,28 @@ module atc_mshr #(
     end
 
     same_class = retire_install && (retire_install_cls == retire_copy_cls);
-    install_widens = retire_install && !under_reserve[retire_install_cls*OFFSETS+1];
-    copy_widens = retire_copy && !under_reserve[retire_copy_cls*OFFSETS+(same_class?0 : 1)];
+    install_widens = retire_install && !under_reserve[{retire_install_cls, 2'd1}];
+    copy_widens = retire_copy && !(same_class ? under_reserve[{retire_copy_cls, 2'd0}] :
+        under_reserve[{retire_copy_cls, 2'd1}]);
     widen = {1'b0, install_widens} + {1'b0, copy_widens};
 
-    pool_ok_keep = margin_above[2'd2-widen];
+    // Chosen by case rather than by an index of 2 - widen (at most 2), so
+    // that no read of margin_above reaches past its end
+    case (widen)
+      2'd0: begin
+        pool_ok_keep = margin_above[2];
+        pool_ok_plus = margin_above[3];
+      end
+      2'd1: begin
+        pool_ok_keep = margin_above[1];
+        pool_ok_plus = margin_above[2];
+      end
+      default: begin
+        pool_ok_keep = margin_above[0];
+        pool_ok_plus = margin_above[1];
+      end
+    endcase
+
     for (c = 0; c < CLASSES; c = c + 1) begin
       keep_k = 2'd2 - retire_dec[c*2+:2];
       class_reserve = under_reserve[c*OFFSETS+:OFFSETS];
@@ -372,7 +390,7 @@ module atc_mshr #(
       below_reserve[c] = class_reserve[keep_k];
       below_max[c] = class_max[keep_k];
     end
-    pool_ok_alloc = below_reserve[s3_cls] ? pool_ok_keep : margin_above[2'd3-widen];
+    pool_ok_alloc = below_reserve[s3_cls] ? pool_ok_keep : pool_ok_plus;
 
     for (c = 0; c < CLASSES; c = c + 1) begin
       plus_k = 2'd3 - retire_dec[c*2+:2];
