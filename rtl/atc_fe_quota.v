@@ -115,14 +115,30 @@ module atc_fe_quota #(
   reg               same_class;
   reg               alloc_below;
   reg               release_below;
-  reg [        1:0] pool_k;
-  reg [        1:0] free_k;
-  reg [        1:0] class_k;
+  reg               pool_up;
+  reg               pool_down;
+
+  // Term of the count moved by up - down. The three terms are picked by
+  // case, because a 2-bit offset into them could read past the end.
+  function offset_term;
+    input [OFFSETS-1:0] terms;
+    input up;
+    input down;
+    begin
+      case ({up, down})
+        2'b10:   offset_term = terms[2];
+        2'b01:   offset_term = terms[0];
+        default: offset_term = terms[1];
+      endcase
+    end
+  endfunction
 
   always @* begin : quota_select
     integer c;
     reg [OFFSETS-1:0] class_reserve;
     reg [OFFSETS-1:0] class_max;
+    reg pool_ok;
+    reg free_ok;
     same_class = 1'b0;
     alloc_below = 1'b0;
     release_below = 1'b0;
@@ -133,19 +149,16 @@ module atc_fe_quota #(
       release_below = release_below || (release_dec[c] && under_reserve[c*OFFSETS+0]);
     end
 
-    if (same_class) begin
-      pool_k = 2'd1;
-    end else begin
-      pool_k = 2'd1 + {1'b0, release_valid && !release_below} - {1'b0, alloc_valid && !alloc_below};
-    end
-    free_k = 2'd1 + {1'b0, release_valid} - {1'b0, alloc_valid};
+    pool_up = !same_class && release_valid && !release_below;
+    pool_down = !same_class && alloc_valid && !alloc_below;
+    pool_ok = offset_term(margin_above, pool_up, pool_down);
+    free_ok = offset_term(free_above, release_valid, alloc_valid);
 
     for (c = 0; c < CLASSES; c = c + 1) begin
-      class_k = 2'd1 + {1'b0, alloc_dec[c]} - {1'b0, release_dec[c]};
       class_reserve = under_reserve[c*OFFSETS+:OFFSETS];
       class_max = under_max[c*OFFSETS+:OFFSETS];
-      may_take_next[c] = class_max[class_k] && (class_reserve[class_k] || margin_above[pool_k]) &&
-          free_above[free_k];
+      may_take_next[c] = offset_term(class_max, alloc_dec[c], release_dec[c]) &&
+          (offset_term(class_reserve, alloc_dec[c], release_dec[c]) || pool_ok) && free_ok;
     end
   end
 
