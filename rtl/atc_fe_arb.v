@@ -146,7 +146,6 @@ module atc_fe_arb (
   reg     [    CLASSES*IDX_W-1:0] cand_idx;
   reg     [    CLASSES*RPQ_W-1:0] cand_slot;
   reg     [            RPQ_W-1:0] replay_slot;
-  reg     [  CLS_W+RET_PTR_W-1:0] ret_slot;
   reg                             ret_head_write;
   reg     [            IDX_W-1:0] ret_head_idx;
   reg     [         WR_TRK_W-1:0] wr_head_next_idx;
@@ -222,9 +221,15 @@ module atc_fe_arb (
     cand_idx  = {(CLASSES * IDX_W) {1'b0}};
     cand_slot = {(CLASSES * RPQ_W) {1'b0}};
     for (c = 0; c < CLASSES; c = c + 1) begin
-      ret_slot = {c[CLS_W-1:0], ret_rd_ptr_reg[c*RET_PTR_W+:RET_PTR_W]};
-      ret_head_write = ret_write_reg[ret_slot];
-      ret_head_idx = ret_idx_reg[ret_slot];
+      // Head of the class's return queue
+      ret_head_write = 1'b0;
+      ret_head_idx = {IDX_W{1'b0}};
+      for (k = 0; k < RET_DEPTH; k = k + 1) begin
+        if (ret_rd_ptr_reg[c*RET_PTR_W+:RET_PTR_W] == k[RET_PTR_W-1:0]) begin
+          ret_head_write = ret_write_reg[c*RET_DEPTH+k];
+          ret_head_idx = ret_idx_reg[c*RET_DEPTH+k];
+        end
+      end
 
       // Install offers come straight from the MSHR file, which drops an
       // offer on its grant within the same cycle.
