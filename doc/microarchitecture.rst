@@ -90,7 +90,9 @@ The quota answer ``may_take`` (one bit a class) is a flop computed in the
 previous cycle. Each quota unit keeps the per-class counts, the free count
 and the sum of unused reserves in flops. It compares each count moved by -1,
 0 and +1 against the reserve and maximum, and the cycle's single allocation
-and release only select among those results. Entry classes are kept in the
+and release only select among those results. These comparisons and the pool
+margin come from ``atc_quota_terms``, which the MSHR file uses as well, there
+with counts moved by -2 to +1. Entry classes are kept in the
 quota unit, so a release needs only the tracker index. The answer also
 requires a free tracker, which the reserves alone do not guarantee after
 software has raised one. A written maximum is used one cycle after the

@@ -34,11 +34,8 @@ module atc_fe_quota #(
 
   localparam CNT_W = QUOTA_W;
   localparam NEED_W = QUOTA_W + CLS_W;
-  localparam MARGIN_W = NEED_W + 1;
   // Bit k of a comparison holds for the count moved by k - 1
   localparam OFFSETS = 3;
-  localparam [QUOTA_W:0] COUNT_BIAS = 1;
-  localparam [MARGIN_W-1:0] MARGIN_BIAS = 1;
 
   reg [        CLS_W-1:0] entry_cls_reg[0:ENTRIES-1];
   reg [CLASSES*CNT_W-1:0] held_reg;
@@ -74,36 +71,35 @@ module atc_fe_quota #(
   end
 
   // Terms from the flops
-  reg [         NEED_W-1:0] need_sum;
-  reg [       MARGIN_W-1:0] margin;
-  reg [        OFFSETS-1:0] margin_above;
-  reg [        OFFSETS-1:0] free_above;
-  reg [CLASSES*OFFSETS-1:0] under_reserve;
-  reg [CLASSES*OFFSETS-1:0] under_max;
+  // The pool margin is taken against the registered reserve sum. Bit k of
+  // the margin holds for k - 1 pool entries taken, the reverse of the other
+  // terms, whose bit k holds for the count moved by k - 1.
+  wire [         NEED_W-1:0] need_sum;
+  wire [        OFFSETS-1:0] margin_above;
+  wire [CLASSES*OFFSETS-1:0] under_reserve;
+  wire [CLASSES*OFFSETS-1:0] under_max;
+  reg  [        OFFSETS-1:0] free_above;
 
-  always @* begin : quota_terms
-    integer c;
+  atc_quota_terms #(
+      .QUOTA_W(QUOTA_W),
+      .OFFSETS(OFFSETS),
+      .BIAS   (1)
+  ) u_quota_terms (
+      .count        (held_reg),
+      .cfg_reserve  (cfg_reserve),
+      .cfg_max      (cfg_max),
+      .free         (free_reg),
+      .need_sum     (need_sum),
+      .need         (need_reg),
+      .margin_above (margin_above),
+      .under_reserve(under_reserve),
+      .under_max    (under_max)
+  );
+
+  always @* begin : free_terms
     integer k;
-    reg [QUOTA_W:0] count;
-    reg [QUOTA_W:0] reserve;
-    reg [QUOTA_W:0] maximum;
-    need_sum = {NEED_W{1'b0}};
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      count   = {1'b0, held_reg[c*CNT_W+:CNT_W]};
-      reserve = {1'b0, cfg_reserve[c*QUOTA_W+:QUOTA_W]};
-      maximum = {1'b0, cfg_max[c*QUOTA_W+:QUOTA_W]};
-      if (reserve > count) begin
-        need_sum = need_sum + {{(NEED_W - QUOTA_W - 1) {1'b0}}, reserve - count};
-      end
-      for (k = 0; k < OFFSETS; k = k + 1) begin
-        under_reserve[c*OFFSETS+k] = count + k[QUOTA_W:0] < reserve + COUNT_BIAS;
-        under_max[c*OFFSETS+k] = count + k[QUOTA_W:0] < maximum + COUNT_BIAS;
-      end
-    end
-    margin = {{(MARGIN_W - CNT_W) {1'b0}}, free_reg} - {1'b0, need_reg};
     for (k = 0; k < OFFSETS; k = k + 1) begin
-      margin_above[k] = $signed(margin) > $signed(MARGIN_BIAS - k[MARGIN_W-1:0]);
-      free_above[k]   = {1'b0, free_reg} + k[CNT_W:0] > {{CNT_W{1'b0}}, 1'b1};
+      free_above[k] = {1'b0, free_reg} + k[CNT_W:0] > {{CNT_W{1'b0}}, 1'b1};
     end
   end
 
@@ -151,7 +147,7 @@ module atc_fe_quota #(
 
     pool_up = !same_class && release_valid && !release_below;
     pool_down = !same_class && alloc_valid && !alloc_below;
-    pool_ok = offset_term(margin_above, pool_up, pool_down);
+    pool_ok = offset_term(margin_above, pool_down, pool_up);
     free_ok = offset_term(free_above, release_valid, alloc_valid);
 
     for (c = 0; c < CLASSES; c = c + 1) begin

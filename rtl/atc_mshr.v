@@ -292,40 +292,27 @@ module atc_mshr #(
   // Bit k of a class's under_reserve and under_max compares its count moved
   // by k - 2 (from two retirements down to one allocation up).
   localparam OFFSETS = 4;
-  localparam MARGIN_W = NEED_W + 1;
-  localparam [QUOTA_W:0] COUNT_BIAS = 2;
-  localparam [MARGIN_W-1:0] MARGIN_BIAS = 2;
 
-  reg [         NEED_W-1:0] reserve_need;
-  reg [       MARGIN_W-1:0] pool_margin;
-  reg [        OFFSETS-1:0] margin_above;
-  reg [CLASSES*OFFSETS-1:0] under_reserve;
-  reg [CLASSES*OFFSETS-1:0] under_max;
+  wire [         NEED_W-1:0] reserve_need;
+  wire [        OFFSETS-1:0] margin_above;
+  wire [CLASSES*OFFSETS-1:0] under_reserve;
+  wire [CLASSES*OFFSETS-1:0] under_max;
 
-  always @* begin : quota_terms
-    integer c;
-    integer k;
-    reg [QUOTA_W:0] count;
-    reg [QUOTA_W:0] reserve;
-    reg [QUOTA_W:0] maximum;
-    reserve_need = {NEED_W{1'b0}};
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      count   = {1'b0, class_cnt_reg[c*CNT_W+:CNT_W]};
-      reserve = {1'b0, cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W]};
-      maximum = {1'b0, cfg_mshr_max[c*QUOTA_W+:QUOTA_W]};
-      if (reserve > count) begin
-        reserve_need = reserve_need + {{(NEED_W - QUOTA_W - 1) {1'b0}}, reserve - count};
-      end
-      for (k = 0; k < OFFSETS; k = k + 1) begin
-        under_reserve[c*OFFSETS+k] = count + k[QUOTA_W:0] < reserve + COUNT_BIAS;
-        under_max[c*OFFSETS+k] = count + k[QUOTA_W:0] < maximum + COUNT_BIAS;
-      end
-    end
-    pool_margin = {{(MARGIN_W - CNT_W) {1'b0}}, free_cnt_reg} - {1'b0, reserve_need};
-    for (k = 0; k < OFFSETS; k = k + 1) begin
-      margin_above[k] = $signed(pool_margin) > $signed(k[MARGIN_W-1:0] - MARGIN_BIAS);
-    end
-  end
+  atc_quota_terms #(
+      .QUOTA_W(QUOTA_W),
+      .OFFSETS(OFFSETS),
+      .BIAS   (2)
+  ) u_quota_terms (
+      .count        (class_cnt_reg),
+      .cfg_reserve  (cfg_mshr_reserve),
+      .cfg_max      (cfg_mshr_max),
+      .free         (free_cnt_reg),
+      .need_sum     (reserve_need),
+      .need         (reserve_need),
+      .margin_above (margin_above),
+      .under_reserve(under_reserve),
+      .under_max    (under_max)
+  );
 
   // Retirements and the allocation
   // A retirement gives the pool one free entry, and takes one back into the

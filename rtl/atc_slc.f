@@ -7,6 +7,7 @@ rtl/atc_fe_order.v
 rtl/atc_fe_classq.v
 rtl/atc_fe_arb.v
 rtl/atc_fe_hold.v
+rtl/atc_quota_terms.v
 rtl/atc_fe_quota.v
 rtl/atc_frontend.v
 rtl/atc_repl.v

@@ -1,4 +1,4 @@
-// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl --top-module tb_fe_accept -Mdir build/fe_accept -o Vtb_fe_accept rtl/atc_fe_quota.v rtl/atc_fe_hold.v dv/checkers/atc_fe_quota_chk.sv dv/checkers/atc_fe_hold_chk.sv dv/unit/frontend/tb_fe_accept.sv && build/fe_accept/Vtb_fe_accept +seed=1 +verilator+rand+reset+2
+// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl --top-module tb_fe_accept -Mdir build/fe_accept -o Vtb_fe_accept rtl/atc_quota_terms.v rtl/atc_fe_quota.v rtl/atc_fe_hold.v dv/checkers/atc_fe_quota_chk.sv dv/checkers/atc_fe_hold_chk.sv dv/unit/frontend/tb_fe_accept.sv && build/fe_accept/Vtb_fe_accept +seed=1 +verilator+rand+reset+2
 
 // The defaults are the read channel's, -GENTRIES=32 -GENTRY_W=5 -GQW=6 the write channel's
 module tb_fe_accept #(
