@@ -429,95 +429,32 @@ module atc_mshr #(
 
   assign mshr_alloc_ok = alloc_ok_reg;
 
-  // Fill requests in allocation order
-  reg [MSHRS*MSHR_W-1:0] fill_queue_reg;
-  reg [MSHRS*MSHR_W-1:0] fill_queue_next;
-  reg [      MSHR_W-1:0] fill_head_reg;
-  reg [      MSHR_W-1:0] fill_head_next;
-  reg [      MSHR_W-1:0] fill_tail_reg;
-  reg [      MSHR_W-1:0] fill_tail_next;
-  reg [       CNT_W-1:0] fill_count_reg;
-  reg [       CNT_W-1:0] fill_count_next;
+  // Fill requests and buffer copies, each in allocation order
+  atc_mshr_queue u_fill_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .push    (s3_fetch),
+      .push_idx(s3_mshr),
+      .pop     (fill_req_fire),
+      .valid   (fill_req_valid),
+      .head_idx(fill_req_idx)
+  );
 
-  assign fill_req_valid = (fill_count_reg != {CNT_W{1'b0}});
   assign fill_req_fire  = fill_req_valid & fill_req_ready;
-  assign fill_req_idx   = fill_queue_reg[fill_head_reg*MSHR_W+:MSHR_W];
   assign fill_req_laddr = entry_laddr[fill_req_idx*LADDR_W+:LADDR_W];
 
-  always @* begin
-    fill_queue_next = fill_queue_reg;
-    fill_head_next  = fill_head_reg;
-    fill_tail_next  = fill_tail_reg;
-    fill_count_next = fill_count_reg;
-    if (s3_fetch) begin
-      fill_queue_next[fill_tail_reg*MSHR_W+:MSHR_W] = s3_mshr;
-      fill_tail_next = fill_tail_reg + 1'b1;
-    end
-    if (fill_req_fire) begin
-      fill_head_next = fill_head_reg + 1'b1;
-    end
-    fill_count_next = fill_count_reg + {{(CNT_W - 1) {1'b0}}, s3_fetch} -
-        {{(CNT_W - 1) {1'b0}}, fill_req_fire};
-  end
+  atc_mshr_queue u_copy_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .push    (s3_buffer_copy),
+      .push_idx(s3_mshr),
+      .pop     (wbcp_req_fire),
+      .valid   (wbcp_req_valid),
+      .head_idx(wbcp_req_mshr)
+  );
 
-  // The queue is reset too, so the request index is known from reset on
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fill_queue_reg <= {(MSHRS * MSHR_W) {1'b0}};
-      fill_head_reg  <= {MSHR_W{1'b0}};
-      fill_tail_reg  <= {MSHR_W{1'b0}};
-      fill_count_reg <= {CNT_W{1'b0}};
-    end else begin
-      fill_queue_reg <= fill_queue_next;
-      fill_head_reg  <= fill_head_next;
-      fill_tail_reg  <= fill_tail_next;
-      fill_count_reg <= fill_count_next;
-    end
-  end
-
-  // Buffer copies in allocation order
-  reg [MSHRS*MSHR_W-1:0] copy_queue_reg;
-  reg [MSHRS*MSHR_W-1:0] copy_queue_next;
-  reg [      MSHR_W-1:0] copy_head_reg;
-  reg [      MSHR_W-1:0] copy_head_next;
-  reg [      MSHR_W-1:0] copy_tail_reg;
-  reg [      MSHR_W-1:0] copy_tail_next;
-  reg [       CNT_W-1:0] copy_count_reg;
-  reg [       CNT_W-1:0] copy_count_next;
-
-  assign wbcp_req_valid = (copy_count_reg != {CNT_W{1'b0}});
   assign wbcp_req_fire  = wbcp_req_valid & wbcp_req_ready;
-  assign wbcp_req_mshr  = copy_queue_reg[copy_head_reg*MSHR_W+:MSHR_W];
   assign wbcp_req_wbb   = entry_buffer_idx[wbcp_req_mshr*WBB_W+:WBB_W];
-
-  always @* begin
-    copy_queue_next = copy_queue_reg;
-    copy_head_next  = copy_head_reg;
-    copy_tail_next  = copy_tail_reg;
-    if (s3_buffer_copy) begin
-      copy_queue_next[copy_tail_reg*MSHR_W+:MSHR_W] = s3_mshr;
-      copy_tail_next = copy_tail_reg + 1'b1;
-    end
-    if (wbcp_req_fire) begin
-      copy_head_next = copy_head_reg + 1'b1;
-    end
-    copy_count_next = copy_count_reg + {{(CNT_W - 1) {1'b0}}, s3_buffer_copy} -
-        {{(CNT_W - 1) {1'b0}}, wbcp_req_fire};
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      copy_queue_reg <= {(MSHRS * MSHR_W) {1'b0}};
-      copy_head_reg  <= {MSHR_W{1'b0}};
-      copy_tail_reg  <= {MSHR_W{1'b0}};
-      copy_count_reg <= {CNT_W{1'b0}};
-    end else begin
-      copy_queue_reg <= copy_queue_next;
-      copy_head_reg  <= copy_head_next;
-      copy_tail_reg  <= copy_tail_next;
-      copy_count_reg <= copy_count_next;
-    end
-  end
 
   // Install offers, lowest complete entry per class
   // Offers come straight from the granted flags, so an entry granted in

@@ -17,6 +17,7 @@ rtl/atc_learn.v
 rtl/atc_tag_decide.v
 rtl/atc_tagpipe.v
 rtl/atc_mshr_entry.v
+rtl/atc_mshr_queue.v
 rtl/atc_mshr.v
 rtl/atc_dwq.v
 rtl/atc_data.v

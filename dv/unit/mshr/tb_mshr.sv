@@ -1,4 +1,4 @@
-// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=10 --top-module tb_mshr -Mdir build/mshr_10 -o Vtb_mshr rtl/atc_mshr_entry.v rtl/atc_quota_terms.v rtl/atc_mshr.v dv/checkers/atc_mshr_chk.sv dv/unit/mshr/tb_mshr.sv && build/mshr_10/Vtb_mshr +seed=1 +verilator+rand+reset+2
+// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=10 --top-module tb_mshr -Mdir build/mshr_10 -o Vtb_mshr rtl/atc_mshr_entry.v rtl/atc_quota_terms.v rtl/atc_mshr_queue.v rtl/atc_mshr.v dv/checkers/atc_mshr_chk.sv dv/unit/mshr/tb_mshr.sv && build/mshr_10/Vtb_mshr +seed=1 +verilator+rand+reset+2
 
 module tb_mshr #(
     parameter SET_W = 10
