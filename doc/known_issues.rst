@@ -51,9 +51,10 @@ Weaknesses
   states and missed above it (see the failing tests). The tag pipeline
   serves one lookup a cycle, and a streaming class spends two slots per
   miss.
-* The synthesis estimate of the full slice meets 2.78 ns with only 2.4 ps to
-  spare (``make synth``), on the MSHR quota path from the reserve registers
-  to ``alloc_ok``. Before repair of wide nets the worst slack is -1,716 ps.
+* The synthesis estimate of the full slice meets 2.78 ns with only 25.7 ps
+  to spare (``make synth``), on the read tracker quota path from the class
+  counts to the registered reserve sum. The MSHR quota path to ``alloc_ok``
+  follows at 36.6 ps. Before repair of wide nets the worst slack is -1,576 ps.
   The full slice has not been laid out, only the 128 KiB build unit by unit.
 * Two proofs that the release needs are not written: that every accepted
   request is answered exactly once and in per-ID order at the slice's

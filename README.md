@@ -100,8 +100,8 @@ The register map for software is `sw/atc_slc_regs.h`.
 | RTL line and branch coverage over the test list | at least 90% | 97.9% lines, 99.9% branches, 48 of 48 cover points | `make coverage` |
 | Mutants (deliberate one-line faults, run on copies) | killed or proved equivalent, at most two waived | 47 killed, 1 proved equivalent, 2 waived, of 50 | `make mutants` |
 | Formal proofs | pass | front-end order and holding buffer, write-back buffer order (unbounded and depth 9), R, B and class round-robin bounds, sweep handshake | `make formal` |
-| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +2.4 ps (MSHR quota reserve to `alloc_ok`) | `make synth` |
-| Cells and area, full size | | 434,818 cells, 512,774 um2 | `make synth` |
+| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +25.7 ps (read tracker quota counts to their reserve sum) | `make synth` |
+| Cells and area, full size | | 434,548 cells, 512,781 um2 | `make synth` |
 | Layout of the 128 KiB build, unit by unit: every net routed, no router violation | all eleven units | all eleven units | `make pnr` |
 | Worst slack of the routed units, slow corner (WC), setup / hold | 0 ps or more | +173.0 / +12.9 ps | `make pnr` |
 | Worst slack of the routed units, fast corner (BC), setup / hold | 0 ps or more | +962.2 / +13.3 ps | `make pnr` |
@@ -110,7 +110,7 @@ The register map for software is `sw/atc_slc_regs.h`.
 
 `make synth`, `make pnr` and the Murphi models run outside CI. The synthesis
 slack is the tool's estimate including the buffers, wires and clock tree that
-layout will add; before that repair the worst slack is -1,716 ps, because
+layout will add; before that repair the worst slack is -1,576 ps, because
 wide nets carry no buffers yet. The 128 KiB build is laid out unit by unit
 from one config and SDC, because the whole slice did not route, and the
 wiring between units is not laid out (see `doc/signoff.rst`). The full-size
