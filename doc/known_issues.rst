@@ -60,11 +60,6 @@ Weaknesses
   request is answered exactly once and in per-ID order at the slice's
   ports, and that a line is in at most one way and one MSHR. Both are
   checked in simulation only (the scoreboard and the bound checkers).
-* The equivalence checker found an array read in ``atc_frontend`` and one
-  in ``atc_mshr`` whose index can pass the end of the array, which reads as
-  x in the RTL. Both routed netlists were proved with that x free. No test
-  has shown such a read steering a result, but the reads have not been
-  traced to a guard.
 * The register unit bench (``dv/unit/regs``) is run by hand, like the other
   unit benches, and not by ``make test``.
 * The replay queue departs from the specification in one case. A replay

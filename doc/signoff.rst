@@ -486,11 +486,11 @@ standard cells after layout, without fill and tap cells.
 Unit          Cells    Cell      Macros  Die      Nets     DRC    WC      WC    BC      BC    Result
                        area              area     routed          setup   hold  setup   hold
 ============  =======  ========  ======  =======  =======  =====  ======  ====  ======  ====  ======
-atc_frontend   72,748   8,779.2      13   21,103   75,339      0   173.0  49.6   994.7  28.3  pass
+atc_frontend   71,130   8,682.6      13   21,101   73,722      0   123.1  45.6  1068.3  21.9  pass
 atc_tagpipe    20,334   2,533.7      20   17,924   22,196      0   205.2  63.6   962.2  30.8  pass
 atc_replay      5,150     650.8       0    1,843    5,329      0  1178.2  31.0  1431.4  27.6  pass
 atc_learn     160,297  22,622.1      48   83,559  163,316      0   254.4  57.4  1310.8  13.3  pass
-atc_mshr      167,229  21,063.6       0   44,359  169,336      0   431.8  82.0  1126.1  37.5  pass
+atc_mshr      161,589  20,360.8       0   44,359  163,696      0   491.4  81.6  1164.8  37.5  pass
 atc_data       70,535   8,822.8      24  187,417   76,345      0   442.4  50.6  1083.5  22.4  pass
 atc_wbb        21,602   2,579.8      13    8,539   22,942      0   794.2  53.2  1262.5  25.2  pass
 atc_memif       7,257     897.1       0    1,957    7,920      0  1427.4  24.5  1551.6  21.4  pass
@@ -499,9 +499,18 @@ atc_regs       16,949   2,245.4       0    5,608   17,352      0   984.1  57.0  
 atc_maint       1,445     185.0       0      574    1,676      0   215.1  12.9  1229.4  25.6  pass
 ============  =======  ========  ======  =======  =======  =====  ======  ====  ======  ====  ======
 
+The rows of ``atc_frontend`` and ``atc_mshr`` were measured again on the
+RTL of commit ec03dd7, after the array reads described below were changed
+and the quota terms moved into a module of their own. They were run with
+``make build/pnr/atc_mshr/equiv.txt build/pnr/atc_frontend/equiv.txt
+LAYOUT_THREADS=2``, two threads on a shared machine. The RTL of the other
+nine units has not changed since commit 1011325.
+
 Every net of the eleven units is routed, the router reports no violation,
 and no endpoint fails at either corner, so no failing path is listed. The
-RTL has not changed since that commit.
+worst setup slack of ``atc_frontend`` at WC fell from 173.0 to 123.1 ps with
+the new RTL. We have not traced that path, and it still leaves the unit as
+the one with the least setup slack at WC.
 
 An earlier run tiled the tag, state and sampler arrays from the platform's
 128-row register file (fakeregfile_128x64). ``atc_tagpipe`` and
@@ -515,13 +524,29 @@ from fakeregfile_64x64. At full size this doubles the macro count of the tag
 and state arrays.
 
 Equivalence passed for all eleven routed units (``make equiv``, exit 0
-each). The reference of ``atc_frontend`` and of ``atc_mshr`` has an array
-read whose index can pass the end of the array, which reads as x, so those
-two were proved with that x free to take any value (``tools/logs/equiv.txt``
-has the lines of both runs). This is listed in the known issues.
+each). At commit 1011325 the references of ``atc_frontend`` and ``atc_mshr``
+held array reads whose index could pass the end of the array, which read as
+x, so those two were proved with that x free to take any value. The reads
+were these:
 
-The gate-level run passed (``make gls``): ``smoke`` passed on the
-synthesized 128 KiB slice, the control outputs were unknown for the first 2
+* the three comparison terms of the tracker quotas, picked by a 2-bit
+  offset,
+* the pool margin of the MSHR quota, picked by ``2 - widen``, and the copy's
+  reserve term, picked by ``cls * 4 + (same_class ? 0 : 1)``,
+* the head of each return queue in the arbiter, read by a 6-bit slot whose
+  top bits are the class.
+
+None of them could reach past the end in operation. The tracker quotas have
+three terms behind a 2-bit offset. In the other two cases the reference cuts
+the array to the entries that it proves the index can reach, while the index
+keeps its full width, so the spare index values read x. The reads now pick
+their entry by a case or by constant indices, with the same result for every
+index in range. The equivalence checker then finds no x in either reference,
+and both routed units were proved again without the allowance for x
+(``tools/logs/equiv.txt``).
+
+The gate-level run passed (``make gls``, again on the RTL of commit
+ec03dd7): ``smoke`` passed on the synthesized 128 KiB slice, the control outputs were unknown for the first 2
 cycles of reset and known on every one of the 1,193 cycles after it, and the
 netlist's outputs matched the RTL copy wherever the RTL knew them.
 
