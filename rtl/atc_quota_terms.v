@@ -17,12 +17,12 @@ module atc_quota_terms #(
 
     // Unused reserves: the sum over the counts, and the sum that the pool
     // margin is taken against (the same sum or a registered copy of it)
-    output reg  [   QUOTA_W+3:0] need_sum,
-    input  wire [   QUOTA_W+3:0] need,
+    output reg  [QUOTA_W+3:0] need_sum,
+    input  wire [QUOTA_W+3:0] need,
 
-    output reg [     OFFSETS-1:0] margin_above,
-    output reg [  16*OFFSETS-1:0] under_reserve,
-    output reg [  16*OFFSETS-1:0] under_max
+    output reg [   OFFSETS-1:0] margin_above,
+    output reg [16*OFFSETS-1:0] under_reserve,
+    output reg [16*OFFSETS-1:0] under_max
 );
 
   // Only part of the shared constants is used here
