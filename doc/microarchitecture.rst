@@ -26,8 +26,8 @@ Module             Owns
 ``atc_tagpipe``    S1 to S3, tag RAM, state RAM, same-set forwarding, S3
                    decision, the replacement engine ``atc_repl``
 ``atc_mshr``       32 MSHRs, address CAM, pending-way masks, line buffers with
-                   byte masks, fill and copy requests, install requests,
-                   waiter counts, poison table
+                   byte masks, fill and copy requests (an ``atc_mshr_queue``
+                   each), install requests, waiter counts, poison table
 ``atc_data``       four data banks with SECDED, stages D1 to D4, data write
                    queue, write-back buffer writes
 ``atc_wbb``        write-back buffer (16), its CAM, downstream write requests,
