@@ -51,9 +51,10 @@ Weaknesses
   states and missed above it (see the failing tests). The tag pipeline
   serves one lookup a cycle, and a streaming class spends two slots per
   miss.
-* The synthesis estimate of the full slice meets 2.78 ns with only 2.4 ps to
-  spare (``make synth``), on the MSHR quota path from the reserve registers
-  to ``alloc_ok``. Before repair of wide nets the worst slack is -1,716 ps.
+* The synthesis estimate of the full slice meets 2.78 ns with only 25.7 ps
+  to spare (``make synth``), on the read tracker quota path from the class
+  counts to the registered reserve sum. The MSHR quota path to ``alloc_ok``
+  follows at 36.6 ps. Before repair of wide nets the worst slack is -1,576 ps.
   The full slice has not been laid out, only the 128 KiB build unit by unit.
 * The proof that every accepted request is answered exactly once and in
   per-ID order at the slice's ports (``ports.sby``) is bounded: depth 10 for
@@ -67,11 +68,6 @@ Weaknesses
   for the tag rules (Sign-off, Formal, Lines in ways and MSHRs). It runs at
   a small size (two sets, a few tags, four MSHRs) with the victim choice
   left free under a rule that simulation asserts.
-* The equivalence checker found an array read in ``atc_frontend`` and one
-  in ``atc_mshr`` whose index can pass the end of the array, which reads as
-  x in the RTL. Both routed netlists were proved with that x free. No test
-  has shown such a read steering a result, but the reads have not been
-  traced to a guard.
 * The unit benches of ``dv/unit`` are run by ``make unit`` and not in CI,
   because the target took 11.4 minutes with four jobs on a loaded machine,
   most of it building the tag pipeline bench.

@@ -26,8 +26,8 @@ Module             Owns
 ``atc_tagpipe``    S1 to S3, tag RAM, state RAM, same-set forwarding, S3
                    decision, the replacement engine ``atc_repl``
 ``atc_mshr``       32 MSHRs, address CAM, pending-way masks, line buffers with
-                   byte masks, fill and copy requests, install requests,
-                   waiter counts, poison table
+                   byte masks, fill and copy requests (an ``atc_mshr_queue``
+                   each), install requests, waiter counts, poison table
 ``atc_data``       four data banks with SECDED, stages D1 to D4, data write
                    queue, write-back buffer writes
 ``atc_wbb``        write-back buffer (16), its CAM, downstream write requests,
@@ -90,7 +90,9 @@ The quota answer ``may_take`` (one bit a class) is a flop computed in the
 previous cycle. Each quota unit keeps the per-class counts, the free count
 and the sum of unused reserves in flops. It compares each count moved by -1,
 0 and +1 against the reserve and maximum, and the cycle's single allocation
-and release only select among those results. Entry classes are kept in the
+and release only select among those results. These comparisons and the pool
+margin come from ``atc_quota_terms``, which the MSHR file uses as well, there
+with counts moved by -2 to +1. Entry classes are kept in the
 quota unit, so a release needs only the tracker index. The answer also
 requires a free tracker, which the reserves alone do not guarantee after
 software has raised one. A written maximum is used one cycle after the

@@ -292,40 +292,27 @@ module atc_mshr #(
   // Bit k of a class's under_reserve and under_max compares its count moved
   // by k - 2 (from two retirements down to one allocation up).
   localparam OFFSETS = 4;
-  localparam MARGIN_W = NEED_W + 1;
-  localparam [QUOTA_W:0] COUNT_BIAS = 2;
-  localparam [MARGIN_W-1:0] MARGIN_BIAS = 2;
 
-  reg [         NEED_W-1:0] reserve_need;
-  reg [       MARGIN_W-1:0] pool_margin;
-  reg [        OFFSETS-1:0] margin_above;
-  reg [CLASSES*OFFSETS-1:0] under_reserve;
-  reg [CLASSES*OFFSETS-1:0] under_max;
+  wire [         NEED_W-1:0] reserve_need;
+  wire [        OFFSETS-1:0] margin_above;
+  wire [CLASSES*OFFSETS-1:0] under_reserve;
+  wire [CLASSES*OFFSETS-1:0] under_max;
 
-  always @* begin : quota_terms
-    integer c;
-    integer k;
-    reg [QUOTA_W:0] count;
-    reg [QUOTA_W:0] reserve;
-    reg [QUOTA_W:0] maximum;
-    reserve_need = {NEED_W{1'b0}};
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      count   = {1'b0, class_cnt_reg[c*CNT_W+:CNT_W]};
-      reserve = {1'b0, cfg_mshr_reserve[c*QUOTA_W+:QUOTA_W]};
-      maximum = {1'b0, cfg_mshr_max[c*QUOTA_W+:QUOTA_W]};
-      if (reserve > count) begin
-        reserve_need = reserve_need + {{(NEED_W - QUOTA_W - 1) {1'b0}}, reserve - count};
-      end
-      for (k = 0; k < OFFSETS; k = k + 1) begin
-        under_reserve[c*OFFSETS+k] = count + k[QUOTA_W:0] < reserve + COUNT_BIAS;
-        under_max[c*OFFSETS+k] = count + k[QUOTA_W:0] < maximum + COUNT_BIAS;
-      end
-    end
-    pool_margin = {{(MARGIN_W - CNT_W) {1'b0}}, free_cnt_reg} - {1'b0, reserve_need};
-    for (k = 0; k < OFFSETS; k = k + 1) begin
-      margin_above[k] = $signed(pool_margin) > $signed(k[MARGIN_W-1:0] - MARGIN_BIAS);
-    end
-  end
+  atc_quota_terms #(
+      .QUOTA_W(QUOTA_W),
+      .OFFSETS(OFFSETS),
+      .BIAS   (2)
+  ) u_quota_terms (
+      .count        (class_cnt_reg),
+      .cfg_reserve  (cfg_mshr_reserve),
+      .cfg_max      (cfg_mshr_max),
+      .free         (free_cnt_reg),
+      .need_sum     (reserve_need),
+      .need         (reserve_need),
+      .margin_above (margin_above),
+      .under_reserve(under_reserve),
+      .under_max    (under_max)
+  );
 
   // Retirements and the allocation
   // A retirement gives the pool one free entry, and takes one back into the
@@ -337,6 +324,7 @@ module atc_mshr #(
   reg                 copy_widens;
   reg [          1:0] widen;
   reg                 pool_ok_keep;
+  reg                 pool_ok_plus;
   reg                 pool_ok_alloc;
   reg [  CLASSES-1:0] below_reserve;
   reg [  CLASSES-1:0] below_max;
@@ -360,11 +348,28 @@ module atc_mshr #(
     end
 
     same_class = retire_install && (retire_install_cls == retire_copy_cls);
-    install_widens = retire_install && !under_reserve[retire_install_cls*OFFSETS+1];
-    copy_widens = retire_copy && !under_reserve[retire_copy_cls*OFFSETS+(same_class?0 : 1)];
+    install_widens = retire_install && !under_reserve[{retire_install_cls, 2'd1}];
+    copy_widens = retire_copy && !(same_class ? under_reserve[{retire_copy_cls, 2'd0}] :
+        under_reserve[{retire_copy_cls, 2'd1}]);
     widen = {1'b0, install_widens} + {1'b0, copy_widens};
 
-    pool_ok_keep = margin_above[2'd2-widen];
+    // Chosen by case rather than by an index of 2 - widen (at most 2), so
+    // that no read of margin_above reaches past its end
+    case (widen)
+      2'd0: begin
+        pool_ok_keep = margin_above[2];
+        pool_ok_plus = margin_above[3];
+      end
+      2'd1: begin
+        pool_ok_keep = margin_above[1];
+        pool_ok_plus = margin_above[2];
+      end
+      default: begin
+        pool_ok_keep = margin_above[0];
+        pool_ok_plus = margin_above[1];
+      end
+    endcase
+
     for (c = 0; c < CLASSES; c = c + 1) begin
       keep_k = 2'd2 - retire_dec[c*2+:2];
       class_reserve = under_reserve[c*OFFSETS+:OFFSETS];
@@ -372,7 +377,7 @@ module atc_mshr #(
       below_reserve[c] = class_reserve[keep_k];
       below_max[c] = class_max[keep_k];
     end
-    pool_ok_alloc = below_reserve[s3_cls] ? pool_ok_keep : margin_above[2'd3-widen];
+    pool_ok_alloc = below_reserve[s3_cls] ? pool_ok_keep : pool_ok_plus;
 
     for (c = 0; c < CLASSES; c = c + 1) begin
       plus_k = 2'd3 - retire_dec[c*2+:2];
@@ -424,95 +429,32 @@ module atc_mshr #(
 
   assign mshr_alloc_ok = alloc_ok_reg;
 
-  // Fill requests in allocation order
-  reg [MSHRS*MSHR_W-1:0] fill_queue_reg;
-  reg [MSHRS*MSHR_W-1:0] fill_queue_next;
-  reg [      MSHR_W-1:0] fill_head_reg;
-  reg [      MSHR_W-1:0] fill_head_next;
-  reg [      MSHR_W-1:0] fill_tail_reg;
-  reg [      MSHR_W-1:0] fill_tail_next;
-  reg [       CNT_W-1:0] fill_count_reg;
-  reg [       CNT_W-1:0] fill_count_next;
+  // Fill requests and buffer copies, each in allocation order
+  atc_mshr_queue u_fill_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .push    (s3_fetch),
+      .push_idx(s3_mshr),
+      .pop     (fill_req_fire),
+      .valid   (fill_req_valid),
+      .head_idx(fill_req_idx)
+  );
 
-  assign fill_req_valid = (fill_count_reg != {CNT_W{1'b0}});
   assign fill_req_fire  = fill_req_valid & fill_req_ready;
-  assign fill_req_idx   = fill_queue_reg[fill_head_reg*MSHR_W+:MSHR_W];
   assign fill_req_laddr = entry_laddr[fill_req_idx*LADDR_W+:LADDR_W];
 
-  always @* begin
-    fill_queue_next = fill_queue_reg;
-    fill_head_next  = fill_head_reg;
-    fill_tail_next  = fill_tail_reg;
-    fill_count_next = fill_count_reg;
-    if (s3_fetch) begin
-      fill_queue_next[fill_tail_reg*MSHR_W+:MSHR_W] = s3_mshr;
-      fill_tail_next = fill_tail_reg + 1'b1;
-    end
-    if (fill_req_fire) begin
-      fill_head_next = fill_head_reg + 1'b1;
-    end
-    fill_count_next = fill_count_reg + {{(CNT_W - 1) {1'b0}}, s3_fetch} -
-        {{(CNT_W - 1) {1'b0}}, fill_req_fire};
-  end
+  atc_mshr_queue u_copy_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .push    (s3_buffer_copy),
+      .push_idx(s3_mshr),
+      .pop     (wbcp_req_fire),
+      .valid   (wbcp_req_valid),
+      .head_idx(wbcp_req_mshr)
+  );
 
-  // The queue is reset too, so the request index is known from reset on
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fill_queue_reg <= {(MSHRS * MSHR_W) {1'b0}};
-      fill_head_reg  <= {MSHR_W{1'b0}};
-      fill_tail_reg  <= {MSHR_W{1'b0}};
-      fill_count_reg <= {CNT_W{1'b0}};
-    end else begin
-      fill_queue_reg <= fill_queue_next;
-      fill_head_reg  <= fill_head_next;
-      fill_tail_reg  <= fill_tail_next;
-      fill_count_reg <= fill_count_next;
-    end
-  end
-
-  // Buffer copies in allocation order
-  reg [MSHRS*MSHR_W-1:0] copy_queue_reg;
-  reg [MSHRS*MSHR_W-1:0] copy_queue_next;
-  reg [      MSHR_W-1:0] copy_head_reg;
-  reg [      MSHR_W-1:0] copy_head_next;
-  reg [      MSHR_W-1:0] copy_tail_reg;
-  reg [      MSHR_W-1:0] copy_tail_next;
-  reg [       CNT_W-1:0] copy_count_reg;
-  reg [       CNT_W-1:0] copy_count_next;
-
-  assign wbcp_req_valid = (copy_count_reg != {CNT_W{1'b0}});
   assign wbcp_req_fire  = wbcp_req_valid & wbcp_req_ready;
-  assign wbcp_req_mshr  = copy_queue_reg[copy_head_reg*MSHR_W+:MSHR_W];
   assign wbcp_req_wbb   = entry_buffer_idx[wbcp_req_mshr*WBB_W+:WBB_W];
-
-  always @* begin
-    copy_queue_next = copy_queue_reg;
-    copy_head_next  = copy_head_reg;
-    copy_tail_next  = copy_tail_reg;
-    if (s3_buffer_copy) begin
-      copy_queue_next[copy_tail_reg*MSHR_W+:MSHR_W] = s3_mshr;
-      copy_tail_next = copy_tail_reg + 1'b1;
-    end
-    if (wbcp_req_fire) begin
-      copy_head_next = copy_head_reg + 1'b1;
-    end
-    copy_count_next = copy_count_reg + {{(CNT_W - 1) {1'b0}}, s3_buffer_copy} -
-        {{(CNT_W - 1) {1'b0}}, wbcp_req_fire};
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      copy_queue_reg <= {(MSHRS * MSHR_W) {1'b0}};
-      copy_head_reg  <= {MSHR_W{1'b0}};
-      copy_tail_reg  <= {MSHR_W{1'b0}};
-      copy_count_reg <= {CNT_W{1'b0}};
-    end else begin
-      copy_queue_reg <= copy_queue_next;
-      copy_head_reg  <= copy_head_next;
-      copy_tail_reg  <= copy_tail_next;
-      copy_count_reg <= copy_count_next;
-    end
-  end
 
   // Install offers, lowest complete entry per class
   // Offers come straight from the granted flags, so an entry granted in

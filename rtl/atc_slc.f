@@ -7,6 +7,7 @@ rtl/atc_fe_order.v
 rtl/atc_fe_classq.v
 rtl/atc_fe_arb.v
 rtl/atc_fe_hold.v
+rtl/atc_quota_terms.v
 rtl/atc_fe_quota.v
 rtl/atc_frontend.v
 rtl/atc_repl.v
@@ -16,6 +17,7 @@ rtl/atc_learn.v
 rtl/atc_tag_decide.v
 rtl/atc_tagpipe.v
 rtl/atc_mshr_entry.v
+rtl/atc_mshr_queue.v
 rtl/atc_mshr.v
 rtl/atc_dwq.v
 rtl/atc_data.v
