@@ -9,7 +9,7 @@ ARUSER and AWUSER, share the slice. Each class has its own way mask, its own
 MSHR quota and its own counters. Software configures the slice through an
 APB4 port. This document is what verification works from: it states what is
 seen at the ports and registers, and the outcome wherever requests meet on
-one line or one resource.
+one line or one resource. It describes release 1.0 of the slice.
 
 Parameters
 ----------

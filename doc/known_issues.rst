@@ -51,11 +51,10 @@ Weaknesses
   states and missed above it (see the failing tests). The tag pipeline
   serves one lookup a cycle, and a streaming class spends two slots per
   miss.
-* The synthesis estimate of the full slice meets 2.78 ns with only 25.7 ps
-  to spare (``make synth``), on the read tracker quota path from the class
-  counts to the registered reserve sum. The MSHR quota path to ``alloc_ok``
-  follows at 36.6 ps. Before repair of wide nets the worst slack is -1,576 ps.
-  The full slice has not been laid out, only the 128 KiB build unit by unit.
+* The full slice is synthesized and timed (``make synth``: +124.9 ps by the
+  layout estimate, -700 ps before repair of wide nets) but not laid out.
+  Only the 128 KiB build is laid out, unit by unit, so the wiring between
+  units is timed only by the estimate.
 * The proof that every accepted request is answered exactly once and in
   per-ID order at the slice's ports (``ports.sby``) is bounded: depth 10 for
   reads and 11 for writes, at 4 read and 2 write trackers, two IDs and two

@@ -7,6 +7,10 @@ subordinate port, misses and write-backs leave on a 256-bit AXI4 manager
 port, and software configures the slice through APB4. The RTL is
 Verilog-2005 and targets about 360 MHz on ASAP7.
 
+This is release 1.0. Every feature of the specification is built and
+tested, the measured results below name the make target that measured each,
+and the known issues hold no data corruption and no hang.
+
 ```
         s_axi (512b, class on AxUSER)   room bits              s_apb
                    |                       ^                     |
@@ -43,14 +47,16 @@ Verilog-2005 and targets about 360 MHz on ASAP7.
 | Tag pipeline with same-set forwarding, way masks | built |
 | LRU, SRRIP, BRRIP, DRRIP and PDP with per-class learning and a 16-slot reuse-distance sampler | built |
 | MSHR file with merges, write merging into fills, class quotas | built |
-| Replay queue of eight entries with per-reason wake-ups and per-line order | built |
+| Replay queue of eight entries with per-reason wake-ups, per-line order, claims on both resources of a waiting miss, and at most four entries a class | built |
 | Data array with SECDED, error injection, poison table | built |
 | Write-back buffer with per-line order, a per-class cap, a maintenance partition and copies into MSHRs | built |
 | Memory manager, out-of-order fills | built |
 | APB register file, counters, error log, init sweep | built |
 | Quiesce, policy change with state reset, maintenance commands | built |
 
-The known issues are listed in `doc/known_issues.rst`.
+The known issues are listed in `doc/known_issues.rst`. None of them is a
+data corruption or a hang: they are performance beyond the specified load,
+proofs that are bounded rather than unbounded, and runs kept outside CI.
 
 ## Using it
 
@@ -101,8 +107,8 @@ The register map for software is `sw/atc_slc_regs.h`.
 | RTL line and branch coverage over the test list | at least 90% | 97.9% lines, 99.9% branches, 48 of 48 cover points | `make coverage` |
 | Mutants (deliberate one-line faults, run on copies) | killed or proved equivalent, at most two waived | 48 killed, 1 proved equivalent, 1 waived, of 50 | `make mutants` |
 | Formal proofs | pass | front-end order and holding buffer, write-back buffer order (unbounded and depth 9), R, B and class round-robin bounds, sweep handshake, port answers once and in per-ID order (bounded, depth 10 reads and 11 writes, narrowed sizes) | `make formal` |
-| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +25.7 ps (read tracker quota counts to their reserve sum) | `make synth` |
-| Cells and area, full size | | 434,548 cells, 512,781 um2 | `make synth` |
+| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +124.9 ps (MSHR quota reserve to `alloc_ok`; next, read tracker quota counts to their reserve sum at +136.5 ps) | `make synth` |
+| Cells and area, full size | | 435,681 cells, 512,859 um2 | `make synth` |
 | Layout of the 128 KiB build, unit by unit: every net routed, no router violation | all eleven units | all eleven units | `make pnr` |
 | Worst slack of the routed units, slow corner (WC), setup / hold | 0 ps or more | +123.1 / +12.9 ps | `make pnr` |
 | Worst slack of the routed units, fast corner (BC), setup / hold | 0 ps or more | +962.2 / +13.3 ps | `make pnr` |
@@ -111,7 +117,7 @@ The register map for software is `sw/atc_slc_regs.h`.
 
 `make synth`, `make pnr` and the Murphi models run outside CI. The synthesis
 slack is the tool's estimate including the buffers, wires and clock tree that
-layout will add; before that repair the worst slack is -1,576 ps, because
+layout will add; before that repair the worst slack is -700 ps, because
 wide nets carry no buffers yet. The 128 KiB build is laid out unit by unit
 from one config and SDC, because the whole slice did not route, and the
 wiring between units is not laid out (see `doc/signoff.rst`). The full-size
