@@ -50,8 +50,9 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points are ``cover property`` statements in
-``dv/checkers/atc_cover.sv``, bound into ``atc_slc`` and written only on the S3
-bus. Verilator merges cover statements that share a source line, so each
+``dv/checkers/atc_cover.sv``, bound into ``atc_slc`` and written on the S3
+bus, apart from one that reads the replay queue's count of limit entries.
+Verilator merges cover statements that share a source line, so each
 statement has a line of its own.
 
 =========================  ===================================================
@@ -65,6 +66,11 @@ Evictions                  clean and dirty victim of an allocation, clean and
                            dirty victim of a full write
 Back-to-back lookups       same set on another line, same line, two writes to
                            one line (not returned)
+Replay queue               a park for each reason (MSHR, partial buffer entry,
+                           bypass write, buffer cap, line), a return to the
+                           class queue, a replay that parks again, a replay
+                           that completes, more than four limit entries
+Buffer copies              a miss filled by a copy from the write-back buffer
 Classes                    a read or write lookup of each of the 16 classes
 =========================  ===================================================
 
@@ -72,7 +78,7 @@ Results
 ~~~~~~~
 
 Measured with ``make coverage`` in CI's way (a clean clone, ``bash
-.ci/run``) at commit 28adbbb. All 51 tests of the list passed and the 9
+.ci/run``) at commit 6a36c52. All 88 tests of the list passed and the 9
 listed isolation tests failed as listed.
 
 ========================  ===============  ===============
@@ -84,30 +90,39 @@ atc_secded_enc.v          3/3              none
 atc_secded_dec.v          12/12            none
 atc_fe_order.v            45/45            14/14
 atc_fe_classq.v           14/14            8/8
-atc_fe_arb.v              100/100          34/34
-atc_frontend.v            45/45            28/28
+atc_fe_arb.v              109/109          34/34
+atc_fe_hold.v             42/42            12/12
+atc_quota_terms.v         20/20            2/2
+atc_fe_quota.v            51/51            8/8
+atc_frontend.v            52/52            44/44
 atc_repl.v                138/138          38/38
-atc_learn_sampler.v       49/49            10/10
+atc_learn_sampler.v       67/67            14/14
 atc_learn_hist.v          92/92            33/34
-atc_learn.v               47/88            18/18
-atc_tagpipe.v             175/175          90/90
-atc_mshr_entry.v          27/27            18/18
-atc_mshr.v                127/128          44/44
+atc_learn.v               57/88            18/18
+atc_tag_decide.v          69/69            6/6
+atc_tagpipe.v             163/163          100/100
+atc_mshr_entry.v          27/27            22/22
+atc_mshr_queue.v          6/6              6/6
+atc_mshr.v                116/117          38/38
 atc_dwq.v                 16/16            10/10
 atc_data.v                125/125          48/48
-atc_wbb.v                 85/85            30/30
-atc_memif.v               81/81            28/28
+atc_wbb.v                 122/122          50/50
+atc_memif.v               82/82            28/28
 atc_resp.v                108/108          48/48
-atc_regs.v                156/159          36/36
+atc_regs_counters.v       18/18            6/6
+atc_regs_quota.v          9/9              4/4
+atc_regs.v                151/151          30/30
 atc_maint.v               31/31            32/32
-Total                     1478/1523 97.0%  575/576 99.8%
+atc_replay.v              112/112          26/26
+atc_slc.v                 no               code
+Total                     1859/1891 98.3%  687/688 99.9%
 ========================  ===============  ===============
 
-All 39 cover points were hit. The learning unit is the weakest file (53 % of
+All 49 cover points were hit. The learning unit is the weakest file (65 % of
 its lines). Its case table of ageing thresholds has entries for protecting
-distances above about 46, which traffic through the ports does not seem to
-reach with four sampler entries per row; the missed lines were not traced
-one by one. No exclusion is used, so the file counts in full.
+distances that traffic through the ports does not reach in the test list;
+the missed lines were not traced one by one. No exclusion is used, so the
+file counts in full.
 
 Formal
 ------

@@ -104,7 +104,7 @@ The register map for software is `sw/atc_slc_regs.h`.
 | Working set with a 4x scan, working-set hits, SRRIP / DRRIP | at least 85% | 87.5% / 87.3% | `make test` (`repl_scan.*`) |
 | Isolation at the specified protected load (a read every 3 cycles, through the room bits), p99 from ARVALID to R, LRU / DRRIP / PDP | at most 16 cycles, equal hit counts | 11 cycles behind a read streamer at MSHR maximum 16 or 30, 9 behind a full-line write streamer, equal hit counts | `make test` (`isolation.*_light`) |
 | Isolation at twice that load (a read every 1.5 cycles) | beyond the specified load | reads wait up to 1,056 cycles for their room bit, p99 126 cycles behind the write streamer (listed) | `make test` (`isolation.*`) |
-| RTL line and branch coverage over the test list | at least 90% | 97.9% lines, 99.9% branches, 48 of 48 cover points | `make coverage` |
+| RTL line and branch coverage over the test list | at least 90% | 98.3% lines, 99.9% branches, 49 of 49 cover points | `make coverage` |
 | Mutants (deliberate one-line faults, run on copies) | killed or proved equivalent, at most two waived | 48 killed, 1 proved equivalent, 1 waived, of 50 | `make mutants` |
 | Formal proofs | pass | front-end order and holding buffer, write-back buffer order (unbounded and depth 9), R, B and class round-robin bounds, sweep handshake, port answers once and in per-ID order (bounded, depth 10 reads and 11 writes, narrowed sizes) | `make formal` |
 | Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +124.9 ps (MSHR quota reserve to `alloc_ok`; next, read tracker quota counts to their reserve sum at +136.5 ps) | `make synth` |
