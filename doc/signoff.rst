@@ -657,9 +657,9 @@ lockstep mismatches.
 Results
 ~~~~~~~
 
-Measured with ``make pnr`` on the RTL of commit 1011325 (the slice unit by
-unit, 10 um halo, deep arrays tiled from 64-row register files), four
-threads on a shared machine. Slack is in ps, areas in um2. Cells are the
+Measured with ``make pnr LAYOUT_THREADS=3`` on the RTL of commit 6a36c52,
+the release RTL (the slice unit by unit, 10 um halo, deep arrays tiled from
+64-row register files), on a shared machine. Slack is in ps, areas in um2. Cells are the
 standard cells after layout, without fill and tap cells.
 
 ============  =======  ========  ======  =======  =======  =====  ======  ====  ======  ====  ======
@@ -667,8 +667,8 @@ Unit          Cells    Cell      Macros  Die      Nets     DRC    WC      WC    
                        area              area     routed          setup   hold  setup   hold
 ============  =======  ========  ======  =======  =======  =====  ======  ====  ======  ====  ======
 atc_frontend   71,130   8,682.6      13   21,101   73,722      0   123.1  45.6  1068.3  21.9  pass
-atc_tagpipe    20,334   2,533.7      20   17,924   22,196      0   205.2  63.6   962.2  30.8  pass
-atc_replay      5,150     650.8       0    1,843    5,329      0  1178.2  31.0  1431.4  27.6  pass
+atc_tagpipe    19,881   2,518.3      20   17,915   21,759      0   329.1  61.2  1032.1  19.5  pass
+atc_replay      5,407     687.8       0    1,945    5,588      0  1192.9  31.0  1436.5  28.3  pass
 atc_learn     160,297  22,622.1      48   83,559  163,316      0   254.4  57.4  1310.8  13.3  pass
 atc_mshr      161,589  20,360.8       0   44,359  163,696      0   491.4  81.6  1164.8  37.5  pass
 atc_data       70,535   8,822.8      24  187,417   76,345      0   442.4  50.6  1083.5  22.4  pass
@@ -679,18 +679,11 @@ atc_regs       16,949   2,245.4       0    5,608   17,352      0   984.1  57.0  
 atc_maint       1,445     185.0       0      574    1,676      0   215.1  12.9  1229.4  25.6  pass
 ============  =======  ========  ======  =======  =======  =====  ======  ====  ======  ====  ======
 
-The rows of ``atc_frontend`` and ``atc_mshr`` were measured again on the
-RTL of commit ec03dd7, after the array reads described below were changed
-and the quota terms moved into a module of their own. They were run with
-``make build/pnr/atc_mshr/equiv.txt build/pnr/atc_frontend/equiv.txt
-LAYOUT_THREADS=2``, two threads on a shared machine. The RTL of the other
-nine units has not changed since commit 1011325.
-
 Every net of the eleven units is routed, the router reports no violation,
 and no endpoint fails at either corner, so no failing path is listed. The
-worst setup slack of ``atc_frontend`` at WC fell from 173.0 to 123.1 ps with
-the new RTL. We have not traced that path, and it still leaves the unit as
-the one with the least setup slack at WC.
+worst setup slack of ``atc_frontend`` at WC fell from 173.0 to 123.1 ps when
+the quota terms moved into their own module. We have not traced that path,
+and it leaves the unit as the one with the least setup slack at WC.
 
 An earlier run tiled the tag, state and sampler arrays from the platform's
 128-row register file (fakeregfile_128x64). ``atc_tagpipe`` and
@@ -704,7 +697,8 @@ from fakeregfile_64x64. At full size this doubles the macro count of the tag
 and state arrays.
 
 Equivalence passed for all eleven routed units (``make equiv``, exit 0
-each). At commit 1011325 the references of ``atc_frontend`` and ``atc_mshr``
+each, none of them with an allowance for x). At an earlier commit (1011325)
+the references of ``atc_frontend`` and ``atc_mshr``
 held array reads whose index could pass the end of the array, which read as
 x, so those two were proved with that x free to take any value. The reads
 were these:
@@ -725,8 +719,8 @@ index in range. The equivalence checker then finds no x in either reference,
 and both routed units were proved again without the allowance for x
 (``tools/logs/equiv.txt``).
 
-The gate-level run passed (``make gls``, again on the RTL of commit
-ec03dd7): ``smoke`` passed on the synthesized 128 KiB slice, the control outputs were unknown for the first 2
+The gate-level run passed (``make gls``, on the RTL of commit 6a36c52):
+``smoke`` passed on the synthesized 128 KiB slice, the control outputs were unknown for the first 2
 cycles of reset and known on every one of the 1,193 cycles after it, and the
 netlist's outputs matched the RTL copy wherever the RTL knew them.
 
@@ -738,7 +732,8 @@ Layout of the units                      23 minutes in all (ten)
 Equivalence of the routed units          4 minutes in all (eight)
 Synthesis of the slice for ``make gls``  4.3 minutes of CPU
 Gate-level ``smoke``                     25 seconds
-``make pnr`` from a clean build          49 minutes (eleven units)
+``make pnr`` from a clean build          41 minutes (eleven units, three
+                                         threads, release RTL)
 Whole slice up to global route           28 minutes
 Whole slice, detailed route              6 minutes, then it stopped
 =======================================  ==============================

@@ -111,7 +111,7 @@ The register map for software is `sw/atc_slc_regs.h`.
 | Cells and area, full size | | 435,681 cells, 512,859 um2 | `make synth` |
 | Layout of the 128 KiB build, unit by unit: every net routed, no router violation | all eleven units | all eleven units | `make pnr` |
 | Worst slack of the routed units, slow corner (WC), setup / hold | 0 ps or more | +123.1 / +12.9 ps | `make pnr` |
-| Worst slack of the routed units, fast corner (BC), setup / hold | 0 ps or more | +962.2 / +13.3 ps | `make pnr` |
+| Worst slack of the routed units, fast corner (BC), setup / hold | 0 ps or more | +1032.1 / +13.3 ps | `make pnr` |
 | Routed netlist equal to its RTL | every routed unit | 11 of 11 proved | `make pnr` (`make equiv`) |
 | `smoke` on the synthesized 128 KiB slice from unknown state, control outputs known after reset | passes | passes, no unknown control output in 1,193 cycles | `make pnr` (`make gls`) |
 
