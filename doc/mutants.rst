@@ -188,6 +188,8 @@ gone           m03, m05, m14, m16, m20, m44
 =============  ======================================================
 
 m56 was run alone at commit 648dec7 and is killed by the cycle watchdog.
+In the CI run at commit 2c3058f (``make mutants``, 196 s) 48 rows were
+killed and the two survivors were m04 and m33, as the table accepts.
 m51 survived the recorded run and was killed afterwards by a new test (see
 below), run alone at commit 897aa0f. The seeds of
 ``ecc_clean`` and ``random_multi.all_classes`` changed in a later merge, so

@@ -431,64 +431,39 @@ free under ``ln_victim_shape``), the write-back buffer and the replay queue
 Results
 ~~~~~~~
 
-Measured with ``make formal`` in the same CI run at commit 28adbbb. Each task
-must end in PASS, and an undecided proof fails the target unless the task
-is listed in the known issues.
+Measured with ``make formal`` in a CI run (a clean clone, ``bash .ci/run``)
+at commit 2c3058f. Each task must end in PASS, and an undecided proof fails
+the target unless the task is listed in the known issues. The 22 tasks took 472 s together.
 
-=============  =====  ===================================  =======  ======
-File           Task   Kind                                 Result   Time
-=============  =====  ===================================  =======  ======
-fe_order.sby   prove  k-induction, depth 3, unbounded      PASS     6 s
-fe_order.sby   cover  both cover statements, depth 16      PASS     5 s
-wbb.sby        bmc    bounded, depth 9 from reset          PASS     60 s
-wbb.sby        cover  pair retired, copy after B, <= 10    PASS     6 s
-wbb.sby        prove  abc pdr, unbounded                   PASS     54 s
-=============  =====  ===================================  =======  ======
+=============  =========  ===================================  =======  ======
+File           Task       Kind                                 Result   Time
+=============  =========  ===================================  =======  ======
+fe_order.sby   prove      k-induction, depth 3, unbounded      PASS     3 s
+fe_order.sby   cover      both cover statements, depth 16      PASS     3 s
+fe_hold.sby    prove      k-induction, depth 6, unbounded      PASS     1 s
+fe_hold.sby    cover      cover statements, depth 8            PASS     1 s
+wbb.sby        bmc        bounded, depth 9 from reset          PASS     44 s
+wbb.sby        cover      pair retired, copy after B, <= 10    PASS     4 s
+wbb.sby        prove      abc pdr, unbounded                   PASS     49 s
+resp.sby       rd_prove   k-induction, depth 2, unbounded      PASS     84 s
+resp.sby       rd_cover   wait of 3 grants, depth 8            PASS     4 s
+resp.sby       wr_prove   k-induction, depth 2, unbounded      PASS     6 s
+resp.sby       wr_cover   wait of 3 grants, depth 8            PASS     1 s
+arb.sby        prove      k-induction, depth 2, unbounded      PASS     3 s
+arb.sby        cover      wait of 3 grants, depth 8            PASS     18 s
+regs.sby       prove      k-induction, depth 2, unbounded      PASS     1 s
+regs.sby       cover      row held back, then taken            PASS     1 s
+lines.sby      cam        bounded, depth 14, 16 ways           PASS     43 s
+lines.sby      rows       bounded, depth 10, ways 0 to 3       PASS     88 s
+lines.sby      cover      four cover statements, <= 9          PASS     22 s
+ports.sby      rd_bmc     bounded, depth 10 from reset         PASS     25 s
+ports.sby      rd_cover   four cover statements, depth 10      PASS     22 s
+ports.sby      wr_bmc     bounded, depth 11 from reset         PASS     30 s
+ports.sby      wr_cover   five cover statements, depth 10      PASS     19 s
+=============  =========  ===================================  =======  ======
 
-The scheduler and sweep proofs were run by hand with ``sby`` on a shared
-machine under load, at the commits that added them, and again by the
-mutation runner on the integrated RTL. ``rd_prove`` took 123 s by hand and
-169 s beside four mutant runs, which is the slowest task of the target.
-
-=============  =========  ===============================  =======  ======
-File           Task       Kind                             Result   Time
-=============  =========  ===============================  =======  ======
-resp.sby       rd_prove   k-induction, depth 2, unbounded  PASS     123 s
-resp.sby       rd_cover   wait of 3 grants, depth 8        PASS     3 s
-resp.sby       wr_prove   k-induction, depth 2, unbounded  PASS     7 s
-resp.sby       wr_cover   wait of 3 grants, depth 8        PASS     1 s
-arb.sby        prove      k-induction, depth 2, unbounded  PASS     3 s
-arb.sby        cover      wait of 3 grants, depth 8        PASS     14 s
-regs.sby       prove      k-induction, depth 2, unbounded  PASS     1 s
-regs.sby       cover      row held back, then taken        PASS     1 s
-=============  =========  ===============================  =======  ======
-
-The port tasks were run with ``make formal FORMAL_JOBS=...`` at the commit
-that added them, one after another, on the machine shared with other jobs
-(a load of about 21 on 8 cores). Together they took 309 s.
-
-=============  =========  ===============================  =======  ======
-File           Task       Kind                             Result   Time
-=============  =========  ===============================  =======  ======
-ports.sby      rd_bmc     bounded, depth 10 from reset     PASS     60 s
-ports.sby      rd_cover   four cover statements, depth 10  PASS     90 s
-ports.sby      wr_bmc     bounded, depth 11 from reset     PASS     103 s
-ports.sby      wr_cover   five cover statements, depth 10  PASS     56 s
-=============  =========  ===============================  =======  ======
-
-The line placement tasks were measured with ``make formal`` restricted to
-them (``FORMAL_JOBS`` on the command line), on the shared machine beside
-other jobs, at the commit that added them.
-
-=============  =====  ===================================  =======  ======
-File           Task   Kind                                 Result   Time
-=============  =====  ===================================  =======  ======
-lines.sby      cam    bounded, depth 14, 16 ways           PASS     54 s
-lines.sby      rows   bounded, depth 10, ways 0 to 3       PASS     120 s
-lines.sby      cover  four cover statements, <= 9          PASS     38 s
-=============  =====  ===================================  =======  ======
-
-Faults put into copies of the RTL were found by these tasks. With the
+Faults put into copies of the RTL were found by the line placement tasks.
+With the
 pending-way correction of S3 dropped (``pend_c`` without
 ``prev_pend_set_reg``), ``cam`` fails ``ln_victim_not_reserved`` at step
 5. With the hit correction dropped for a line that the operation ahead
@@ -504,8 +479,7 @@ depth 6 (on the pointer shape). With mutant m08 the class arbiter turns into
 fixed priority, and the induction of ``arb.sby prove`` failed, which fails
 the task.
 
-The three write-back buffer rows were measured on the buffer's branch by
-running its sby tasks directly, not in a CI run. The cover task reaches a
+For the write-back buffer, the cover task reaches a
 copy granted after its entry's B at step 6 and the retirement of the younger
 entry of a same-line pair at step 7. Two faults put into a copy of
 ``atc_wbb`` were both found by the unbounded proof: the same-line wait taken

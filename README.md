@@ -106,7 +106,7 @@ The register map for software is `sw/atc_slc_regs.h`.
 | Isolation at twice that load (a read every 1.5 cycles) | beyond the specified load | reads wait up to 1,056 cycles for their room bit, p99 126 cycles behind the write streamer (listed) | `make test` (`isolation.*`) |
 | RTL line and branch coverage over the test list | at least 90% | 98.3% lines, 99.9% branches, 49 of 49 cover points | `make coverage` |
 | Mutants (deliberate one-line faults, run on copies) | killed or proved equivalent, at most two waived | 48 killed, 1 proved equivalent, 1 waived, of 50 | `make mutants` |
-| Formal proofs | pass | front-end order and holding buffer, write-back buffer order (unbounded and depth 9), R, B and class round-robin bounds, sweep handshake, port answers once and in per-ID order (bounded, depth 10 reads and 11 writes, narrowed sizes) | `make formal` |
+| Formal proofs | pass | front-end order and holding buffer, write-back buffer order (unbounded and depth 9), R, B and class round-robin bounds, sweep handshake, port answers once and in per-ID order (bounded, depth 10 reads and 11 writes, narrowed sizes), a line in at most one way and one MSHR and no reserved victim (bounded, depth 14, and depth 10 with four ways) | `make formal` |
 | Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +124.9 ps (MSHR quota reserve to `alloc_ok`; next, read tracker quota counts to their reserve sum at +136.5 ps) | `make synth` |
 | Cells and area, full size | | 435,681 cells, 512,859 um2 | `make synth` |
 | Layout of the 128 KiB build, unit by unit: every net routed, no router violation | all eleven units | all eleven units | `make pnr` |
@@ -115,7 +115,9 @@ The register map for software is `sw/atc_slc_regs.h`.
 | Routed netlist equal to its RTL | every routed unit | 11 of 11 proved | `make pnr` (`make equiv`) |
 | `smoke` on the synthesized 128 KiB slice from unknown state, control outputs known after reset | passes | passes, no unknown control output in 1,193 cycles | `make pnr` (`make gls`) |
 
-`make synth`, `make pnr` and the Murphi models run outside CI. The synthesis
+`make synth`, `make pnr`, `make unit` and the Murphi models run outside CI.
+The last `bash .ci/run` in a clean clone with an empty HOME passed in 36
+minutes at commit 2c3058f. The synthesis
 slack is the tool's estimate including the buffers, wires and clock tree that
 layout will add; before that repair the worst slack is -700 ps, because
 wide nets carry no buffers yet. The 128 KiB build is laid out unit by unit
