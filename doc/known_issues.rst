@@ -37,7 +37,9 @@ Mutants
 -------
 
 Every mutant in the runs is killed or proved equivalent, apart from one
-waived with its reason in ``doc/mutants.rst`` (m33).
+waived with its reason in ``doc/mutants.rst`` (m33). The equivalence of m04
+is proved with Yosys's equivalence passes, because the equivalence checker
+gave no answer on it in three runs.
 
 Features not built yet
 ----------------------
