@@ -1,0 +1,15 @@
++incdir+rtl
+rtl/atc_ram_1r1w.v
+rtl/atc_secded_enc.v
+rtl/atc_secded_dec.v
+rtl/atc_hn_intake.v
+rtl/atc_hn_tracker.v
+rtl/atc_hn_decide.v
+rtl/atc_hn_pipe.v
+rtl/atc_hn_bib.v
+rtl/atc_hn_snoop.v
+rtl/atc_hn_memif.v
+rtl/atc_hn_cmp.v
+rtl/atc_hn_dbuf.v
+rtl/atc_hn_regs.v
+rtl/atc_hn.v
