@@ -1,0 +1,901 @@
+Home node interface specification
+=================================
+
+The home node is the point of coherence for the lines of one slice. One home
+node sits in front of every slice and serves the lines whose address bits
+[8:6] equal its ``slice_id`` strap, so the interconnect sends a request to the
+home node of a slice exactly as it would send it to the slice. Nodes 0 to 15
+are caching nodes (the cores) with MESI caches, and nodes 16 to 31 are
+non-caching nodes (DMA, display, accelerators) that only read and write whole
+lines. The home node keeps an inclusive snoop filter of the lines that the
+caching nodes hold, snoops the nodes that need it, and reads and writes the
+slice through an AXI4 manager port of the same form that any requester of the
+slice uses. It works in front of any AXI4 memory as well.
+
+The filter has ``2**SET_W`` sets of 16 ways. A tracker of 64 entries holds the
+requests in flight, and a back-invalidation buffer (BIB) of 16 entries holds
+filter entries that were evicted while their holders are being invalidated.
+The filter is looked up once a cycle. This document is what verification
+works from. It states what is seen at the ports and registers, and the
+outcome wherever requests meet on one line, one filter set or one resource.
+The home node has the slice's clock (about 360 MHz) and is written in the
+same way.
+
+Parameters
+----------
+
+=========  =========  ========================================================
+Name       Default    Meaning
+=========  =========  ========================================================
+``SET_W``  10         log2 of the filter set count, 1 to 10. 10 gives the full
+                      size (1024 sets) and 7 the layout build (128 sets).
+                      Tests use 1 or 2 so that the filter fills quickly.
+=========  =========  ========================================================
+
+Ways (16), tracker entries (64), BIB entries (16), caching nodes (16),
+non-caching nodes (16) and classes (16) are fixed.
+
+Addresses
+---------
+
+==============  ================  ============================================
+Bits            Field             Use
+==============  ================  ============================================
+[5:0]           line offset       ignored, every message carries a whole line
+[8:6]           slice             must equal ``slice_id``
+[SET_W+8:9]     set               selects the filter set
+[47:SET_W+9]    tag               stored in the filter entry
+==============  ================  ============================================
+
+The line address ``laddr`` is bits [47:9], so the set is
+``laddr[SET_W-1:0]`` and the tag is ``laddr[38:SET_W]``. Every address that
+the home node sends, on a snoop or to the slice, is ``{laddr, slice_id,
+6'b0}``. Byte ``i`` of a line travels on data bits [8i+7:8i] in every
+message, and strobe bit ``i`` belongs to byte ``i``.
+
+Ports
+-----
+
+All signals are synchronous to ``clk``. Every channel is a valid/ready
+handshake that carries one message, and a transfer happens in a cycle in
+which both are high. As in AXI, a sender keeps valid and the message stable
+until the transfer, and the home node does the same on its own outputs.
+
+========================  =====  =============================================
+Port                      Dir    Description
+========================  =====  =============================================
+``clk``                   in     Clock
+``rst_n``                 in     Synchronous reset, active low
+``slice_id[2:0]``         in     Static strap, the value of address bits [8:6]
+                                 that this home node serves
+``irq``                   out    Level interrupt, ``IRQ_STATUS & IRQ_MASK``
+                                 non-zero
+========================  =====  =============================================
+
+Request channel
+~~~~~~~~~~~~~~~
+
+========================  =====  =============================================
+Port                      Dir    Description
+========================  =====  =============================================
+``s_req_valid``           in     Request valid
+``s_req_ready``           out    Request accepted. A register, never a
+                                 function of the request presented in the same
+                                 cycle.
+``s_req_opcode[2:0]``     in     Request opcode
+``s_req_src[4:0]``        in     Requesting node, 0 to 31
+``s_req_txn_id[7:0]``     in     Transaction ID, returned on the completion
+``s_req_addr[47:0]``      in     Address of the line
+``s_req_cls[3:0]``        in     Class, used as AxUSER of the slice accesses
+``s_req_data[511:0]``     in     Line of a WriteUnique or WriteBack, ignored
+                                 otherwise
+``s_req_strb[63:0]``      in     Byte strobes of a WriteUnique, ignored
+                                 otherwise
+``s_req_room[15:0]``      out    Per-class room, a register (see Acceptance
+                                 and room)
+========================  =====  =============================================
+
+Snoops
+~~~~~~
+
+========================  =====  =============================================
+Port                      Dir    Description
+========================  =====  =============================================
+``m_snp_valid``           out    Snoop valid
+``m_snp_ready``           in     Snoop taken by the interconnect
+``m_snp_opcode[1:0]``     out    Snoop opcode
+``m_snp_targets[15:0]``   out    Caching nodes to snoop, one bit each, never
+                                 zero. The interconnect sends the snoop to
+                                 each of them.
+``m_snp_addr[47:0]``      out    ``{laddr, slice_id, 6'b0}``
+``m_snp_id[6:0]``         out    Snoop ID, 0 to 79 (see Slots)
+========================  =====  =============================================
+
+Snoop responses
+~~~~~~~~~~~~~~~
+
+========================  =====  =============================================
+Port                      Dir    Description
+========================  =====  =============================================
+``s_srsp_valid``          in     Response valid
+``s_srsp_ready``          out    High whenever the home node is out of reset
+                                 and initialized
+``s_srsp_src[3:0]``       in     Responding caching node
+``s_srsp_id[6:0]``        in     Snoop ID of the snoop answered
+``s_srsp_state[1:0]``     in     State the node kept
+``s_srsp_data_valid``     in     The response carries the line
+``s_srsp_dirty``          in     The line is newer than the slice's copy (with
+                                 ``s_srsp_data_valid``)
+``s_srsp_data[511:0]``    in     The line
+========================  =====  =============================================
+
+Completions and CompAck
+~~~~~~~~~~~~~~~~~~~~~~~
+
+========================  =====  =============================================
+Port                      Dir    Description
+========================  =====  =============================================
+``m_cmp_valid``           out    Completion valid
+``m_cmp_ready``           in     Completion taken by the interconnect
+``m_cmp_node[4:0]``       out    Requesting node
+``m_cmp_txn_id[7:0]``     out    The request's transaction ID
+``m_cmp_opcode``          out    Comp or CompData
+``m_cmp_state[1:0]``      out    State granted
+``m_cmp_error``           out    The request failed
+``m_cmp_home_id[5:0]``    out    Tracker entry of the transaction, 0 to 63
+``m_cmp_data[511:0]``     out    The line of a CompData without error,
+                                 undefined otherwise
+``s_ack_valid``           in     CompAck valid
+``s_ack_ready``           out    High whenever the home node is out of reset
+                                 and initialized
+``s_ack_home_id[5:0]``    in     ``m_cmp_home_id`` of the completion
+                                 acknowledged
+========================  =====  =============================================
+
+Manager and room
+~~~~~~~~~~~~~~~~
+
+========================  =====  =============================================
+Port                      Dir    Description
+========================  =====  =============================================
+``m_axi_*``               AXI4   Manager towards the slice: 512-bit data,
+                                 48-bit address, 8-bit ID, 4-bit ARUSER and
+                                 AWUSER (the class). Channels AR, R, AW, W and
+                                 B with the usual signals, including ARLOCK,
+                                 ARCACHE, ARPROT, ARQOS and their AW
+                                 counterparts. There is no WID.
+``m_axi_arroom[15:0]``    in     Per-class room for reads at the slice. Tie
+                                 high for a memory without room outputs.
+``m_axi_awroom[15:0]``    in     The same for writes
+========================  =====  =============================================
+
+Configuration
+~~~~~~~~~~~~~
+
+========================  =====  =============================================
+Port                      Dir    Description
+========================  =====  =============================================
+``s_apb_*``               APB4   Completer: 12-bit address, 32-bit data,
+                                 PSTRB, PPROT (ignored), PREADY, PSLVERR
+========================  =====  =============================================
+
+Reset and initialization
+------------------------
+
+``rst_n`` resets the whole home node, and there is no other reset domain.
+While it is low, every ready output (``s_req_ready``, ``s_srsp_ready``,
+``s_ack_ready``, ``m_axi_rready``, ``m_axi_bready``, PREADY) and every valid
+output (``m_snp_valid``, ``m_cmp_valid``, ``m_axi_arvalid``,
+``m_axi_awvalid``, ``m_axi_wvalid``) is low, as are ``s_req_room`` and
+``irq``.
+
+After ``rst_n`` rises the home node sweeps every filter set to invalid, with
+every NRU bit clear, one set a cycle. The sweep ends within ``2**SET_W + 16``
+cycles of the first cycle with ``rst_n`` high, and then ``STATUS.READY`` is
+set. Until then the request, snoop, snoop response, completion, CompAck and
+manager ports take no transfer: their ready and valid outputs stay low. The
+APB port is served from the first cycle after reset, during the sweep as
+well, so that software can poll ``STATUS.READY``.
+
+A reset abandons every transaction and all coherence state, and the filter
+starts empty. The requesters and the slice must therefore be reset together
+with the home node, and the caching nodes must start with empty caches.
+
+Slots
+-----
+
+Tracker entries 0 to 63 and BIB entries 0 to 15 share one numbering of 80
+slots. A tracker entry's slot is its index, and BIB entry ``k`` is slot
+``64 + k``. The slot is the snoop ID on ``m_snp`` and the AXI ID of every
+slice access. ``m_cmp_home_id`` is always a tracker entry. Which free tracker
+entry a request takes, and which free BIB entry an eviction takes, is free.
+A slot has at most one snoop and one slice access outstanding at a time.
+
+Messages
+--------
+
+Requests
+~~~~~~~~
+
++------+-------------+---------+--------------------+---------------+---------+
+| Code | Request     | From    | Use                | Completion    | CompAck |
++======+=============+=========+====================+===============+=========+
+| 0    | ReadShared  | caching | load miss          | CompData, S   | yes     |
+|      |             |         |                    | or E          |         |
++------+-------------+---------+--------------------+---------------+---------+
+| 1    | ReadUnique  | caching | store miss, the    | CompData, E   | yes     |
+|      |             |         | requester holds    | or M          |         |
+|      |             |         | nothing            |               |         |
++------+-------------+---------+--------------------+---------------+---------+
+| 2    | Upgrade     | caching | store to a line    | Comp E, or    | yes     |
+|      |             |         | held in S          | CompData E or |         |
+|      |             |         |                    | M if the line |         |
+|      |             |         |                    | was lost      |         |
+|      |             |         |                    | meanwhile     |         |
++------+-------------+---------+--------------------+---------------+---------+
+| 3    | ReadOnce    | any     | read of a line     | CompData I    | no      |
+|      |             |         | that the requester |               |         |
+|      |             |         | does not keep      |               |         |
++------+-------------+---------+--------------------+---------------+---------+
+| 4    | WriteUnique | any     | write under byte   | Comp I        | no      |
+|      |             |         | strobes of a line  |               |         |
+|      |             |         | the requester does |               |         |
+|      |             |         | not hold           |               |         |
++------+-------------+---------+--------------------+---------------+---------+
+| 5    | WriteBack   | caching | eviction of an M   | Comp I        | no      |
+|      |             |         | line, carries the  |               |         |
+|      |             |         | line               |               |         |
++------+-------------+---------+--------------------+---------------+---------+
+| 6    | Evict       | caching | eviction of a      | Comp I        | no      |
+|      |             |         | clean line         |               |         |
++------+-------------+---------+--------------------+---------------+---------+
+| 7    | undefined   |         |                    | Comp I with   | no      |
+|      |             |         |                    | the error bit |         |
++------+-------------+---------+--------------------+---------------+---------+
+
+A WriteUnique writes the bytes whose strobe is set. A WriteBack carries the
+whole line, and its strobes are ignored. The transaction ID is returned
+unchanged on the completion and never interpreted, so the home node orders
+nothing by it.
+
+Snoops and responses
+~~~~~~~~~~~~~~~~~~~~
+
++------+---------------+-----------------+--------------+-----------+---------+
+| Code | Snoop         | Sent for        | Owner in E   | Sharer in | Node in |
+|      |               |                 | or M         | S         | I       |
++======+===============+=================+==============+===========+=========+
+| 0    | SnpShared     | ReadShared of a | line (dirty  | keeps S,  | I, no   |
+|      |               | line held       | if M), keeps | no line   | line    |
+|      |               | unique          | S            |           |         |
++------+---------------+-----------------+--------------+-----------+---------+
+| 1    | SnpInvalidate | ReadUnique,     | line only if | goes to   | I, no   |
+|      |               | Upgrade,        | M (dirty),   | I, no     | line    |
+|      |               | WriteUnique,    | goes to I    | line      |         |
+|      |               | evictions from  |              |           |         |
+|      |               | the filter      |              |           |         |
++------+---------------+-----------------+--------------+-----------+---------+
+| 2    | SnpOnce       | ReadOnce of a   | line (dirty  | not sent  | I, no   |
+|      |               | line held       | if M), keeps |           | line    |
+|      |               | unique          | its state    |           |         |
++------+---------------+-----------------+--------------+-----------+---------+
+
+Each node named in ``m_snp_targets`` answers the snoop exactly once, with the
+snoop's ID. The columns on the right are the answers that the requester rules
+below ask for. ``s_srsp_state`` encodes the state the node kept: I 0, S 1,
+unique (E or M) 2. The home node does not use it, because the filter state
+after a transaction is fixed at its lookup and does not depend on the answers.
+A snoop's responses are complete when every target has answered.
+
+Completions
+~~~~~~~~~~~
+
++------------------+--------+----------------------------------------------+
+| Field            | Value  | Meaning                                      |
++==================+========+==============================================+
+| ``m_cmp_opcode`` | 0      | Comp, no line                                |
+|                  +--------+----------------------------------------------+
+|                  | 1      | CompData, carries the line                   |
++------------------+--------+----------------------------------------------+
+| ``m_cmp_state``  | 0      | I, the requester keeps no copy               |
+|                  +--------+----------------------------------------------+
+|                  | 1      | S                                            |
+|                  +--------+----------------------------------------------+
+|                  | 2      | E                                            |
+|                  +--------+----------------------------------------------+
+|                  | 3      | M, the line is dirty                         |
++------------------+--------+----------------------------------------------+
+
+A completion for ReadShared, ReadUnique or Upgrade without the error bit
+expects a CompAck carrying its ``m_cmp_home_id``. No other completion does.
+
+Requester rules
+---------------
+
+The home node relies on the following rules for the nodes. The requester
+models of the testbench keep them, and a system must keep them too, because
+the decision table and the absence of deadlock depend on them.
+
+* A node answers every snoop without waiting for any of its own requests, and
+  always accepts completions.
+* It sends CompAck as soon as the completion arrives, before it installs the
+  line (installing may need a WriteBack, which may wait at the home node), and
+  it answers snoops to that line from its fill buffer until the line is
+  installed. It sends no CompAck for a completion with the error bit.
+* It keeps a line that it writes back or evicts until the Comp, and answers
+  snoops from that copy. SnpOnce gets the line and the copy is kept.
+  SnpShared and SnpInvalidate get the line if it is dirty, and the copy is
+  then treated as I.
+* It does not drop a line while its Upgrade of that line is outstanding. If
+  the line is invalidated meanwhile, it accepts CompData instead of Comp.
+* It issues ReadUnique, ReadOnce and WriteUnique only for lines it does not
+  hold. A non-caching node never holds a line. Clean lines may be dropped
+  silently.
+* It answers snoops as the table of snoops above shows.
+
+Snoop filter
+------------
+
+Entries
+~~~~~~~
+
+A filter entry holds a valid bit, a unique bit, a 16-bit presence vector with
+one bit per caching node, and the tag. We write the state of a line as:
+
+* miss, when no valid entry has its tag in the set;
+* Shared(P), a valid entry with the unique bit clear and presence vector P;
+* Unique(o), a valid entry with the unique bit set and only bit ``o`` in the
+  presence vector, where node ``o`` may hold the line in E or M.
+
+An entry whose presence vector would become empty is invalidated instead.
+The filter may keep a presence bit for a node that no longer holds the line,
+after a silent clean drop, a snoop answered I, or a read that returned an
+error. Such a stale bit only costs a snoop that is answered I. The filter
+never lacks the bit of a node that holds the line: at every lookup of a line,
+every node that holds it has its bit set, unless the line sits in a BIB entry,
+and then the request waits (see Back-invalidation). A non-caching node never
+has a presence bit.
+
+NRU bits and victims
+~~~~~~~~~~~~~~~~~~~~
+
+Each set has one NRU (not recently used) bit per way. ReadShared, ReadUnique
+and Upgrade that find their line, and every allocation, set the bit of the
+way. If all 16 bits are then set, the other 15 are cleared. Nothing else
+changes an NRU bit: ReadOnce, WriteUnique, WriteBack and Evict never do, and
+invalidating an entry does not, so an invalid way may keep its bit set.
+
+ReadShared, ReadUnique and Upgrade allocate an entry when they miss. The
+victim way is:
+
+1. the lowest invalid way;
+2. otherwise the lowest valid way that is not busy and whose NRU bit is clear;
+3. otherwise the lowest way that is not busy.
+
+A way is busy from the lookup that finds a line in it, or allocates a line
+into it, until that transaction retires. When every way of the set is valid
+and busy, the request waits and looks the filter up again after a
+transaction that holds a way of the set has retired. A valid victim moves to
+the BIB (see Back-invalidation), and when no BIB entry is free the request
+waits instead and looks the filter up again after one is freed. In both cases
+the victim is chosen at the new lookup.
+
+With one request at a time no way is ever busy at a lookup, and the victim of
+every allocation follows from the filter and NRU state alone. For example, in
+a full set where ways 0 to 5 have their NRU bit set, the victim is way 6.
+After the allocation ways 0 to 6 have their bit set. Had ways 0 to 14 been
+set, the victim would have been way 15, and after its allocation only way 15
+would have its bit set.
+
+Decision table
+~~~~~~~~~~~~~~
+
+The lookup of a request finds the line's filter state and applies the table
+below. Here ``r`` is the requester, ``P`` the presence vector and ``o`` the
+unique owner. Each cell lists the snoop, the slice access, the completion and
+the filter state after the transaction, which is written at the lookup.
+
++-------------+-------------------+-------------------------------------------+
+| Request     | Filter state      | Outcome                                   |
++=============+===================+===========================================+
+| ReadShared  | miss              | allocate; slice read; CompData E;         |
+|             |                   | Unique(r)                                 |
+|             +-------------------+-------------------------------------------+
+|             | Shared(P)         | slice read; CompData S; Shared(P+r)       |
+|             +-------------------+-------------------------------------------+
+|             | Unique(o), o is   | SnpShared o; data from o, else slice      |
+|             | not r             | read; dirty data also written to the      |
+|             |                   | slice; CompData S; Shared(o+r)            |
+|             +-------------------+-------------------------------------------+
+|             | Unique(r)         | slice read; CompData E; Unique(r)         |
++-------------+-------------------+-------------------------------------------+
+| ReadUnique  | miss              | allocate; slice read; CompData E;         |
+|             |                   | Unique(r)                                 |
+|             +-------------------+-------------------------------------------+
+|             | Shared(P)         | SnpInvalidate P-r (none if empty); slice  |
+|             |                   | read at once; CompData E; Unique(r)       |
+|             +-------------------+-------------------------------------------+
+|             | Unique(o), o is   | SnpInvalidate o; dirty data passed as     |
+|             | not r             | CompData M, else slice read, CompData E;  |
+|             |                   | Unique(r)                                 |
+|             +-------------------+-------------------------------------------+
+|             | Unique(r)         | slice read; CompData E; Unique(r)         |
++-------------+-------------------+-------------------------------------------+
+| Upgrade     | miss              | as ReadUnique                             |
+|             +-------------------+-------------------------------------------+
+|             | Shared(P)         | r in P: SnpInvalidate P-r (none if        |
+|             |                   | empty), Comp state E (no data); r not in  |
+|             |                   | P: as ReadUnique. Unique(r)               |
+|             +-------------------+-------------------------------------------+
+|             | Unique(o), o is   | as ReadUnique                             |
+|             | not r             |                                           |
+|             +-------------------+-------------------------------------------+
+|             | Unique(r)         | Comp state E                              |
++-------------+-------------------+-------------------------------------------+
+| ReadOnce    | miss              | slice read; CompData I; no change         |
+|             +-------------------+-------------------------------------------+
+|             | Shared(P)         | slice read; CompData I; no change         |
+|             +-------------------+-------------------------------------------+
+|             | Unique(o), o is   | SnpOnce o; its data, else slice read;     |
+|             | not r             | CompData I; no change                     |
+|             +-------------------+-------------------------------------------+
+|             | Unique(r)         | slice read; CompData I; no change         |
++-------------+-------------------+-------------------------------------------+
+| WriteUnique | miss              | slice write with the request's strobes;   |
+|             |                   | Comp I after B                            |
+|             +-------------------+-------------------------------------------+
+|             | Shared(P)         | SnpInvalidate P-r (none if empty); slice  |
+|             |                   | write with strobes after the responses;   |
+|             |                   | entry invalidated; Comp after B           |
+|             +-------------------+-------------------------------------------+
+|             | Unique(o), o is   | SnpInvalidate o; dirty data merged under  |
+|             | not r             | the request's strobes (request bytes      |
+|             |                   | win), then a full-line write; else write  |
+|             |                   | with strobes; entry invalidated; Comp     |
+|             |                   | after B                                   |
+|             +-------------------+-------------------------------------------+
+|             | Unique(r)         | slice write with strobes; entry           |
+|             |                   | invalidated; Comp after B                 |
++-------------+-------------------+-------------------------------------------+
+| WriteBack   | miss              | drop data; Comp I                         |
+|             +-------------------+-------------------------------------------+
+|             | Shared(P)         | r in P: drop, remove r; else drop; Comp I |
+|             +-------------------+-------------------------------------------+
+|             | Unique(o), o is   | drop; Comp I                              |
+|             | not r             |                                           |
+|             +-------------------+-------------------------------------------+
+|             | Unique(r)         | slice write (full line); entry            |
+|             |                   | invalidated; Comp I after B               |
++-------------+-------------------+-------------------------------------------+
+| Evict       | miss              | Comp I                                    |
+|             +-------------------+-------------------------------------------+
+|             | Shared(P)         | remove r; Comp I                          |
+|             +-------------------+-------------------------------------------+
+|             | Unique(o), o is   | Comp I                                    |
+|             | not r             |                                           |
+|             +-------------------+-------------------------------------------+
+|             | Unique(r)         | entry invalidated; Comp I                 |
++-------------+-------------------+-------------------------------------------+
+
+Notes on the table:
+
+* ``P-r`` is P without r. The requester's own presence bit is treated as
+  stale for ReadUnique, ReadOnce and WriteUnique, which it issues only for
+  lines it does not hold. A non-caching requester is never in P, so for it
+  ``P-r`` is P.
+* "Allocate" takes a victim way as above, and "remove r" invalidates the
+  entry if P then becomes empty. "No change" leaves entry and NRU bits as
+  they were.
+* A snoop goes out as one message to all its targets. When ``P-r`` is empty
+  no snoop is sent.
+* Every Comp of a write (WriteUnique, WriteBack, Evict) has state I.
+* The CompData of a read carries the line from a snoop response if one
+  carried it, otherwise the line of the slice read. CompData M is given only
+  for a ReadUnique (or an Upgrade treated as one) whose owner answered with
+  dirty data, and that data is not written to the slice.
+* A WriteUnique whose snoop brings dirty data writes the whole line with
+  every strobe set: the request's bytes where its strobes are set, the
+  snooped bytes elsewhere.
+* The slice write of a WriteBack, and of dirty data returned to a ReadShared,
+  has every strobe set. Dirty data returned to a ReadShared is written because
+  MESI has no shared dirty state.
+
+Order of events in a transaction
+--------------------------------
+
+A transaction is active from its lookup until it retires. The lookup writes
+the filter and, if the transaction snoops, sends its snoop to the snoop
+channel, where it leaves in its turn. The rest follows these rules.
+
+* Slice reads. A read is made at once where no snoop can supply the line:
+  every read without a snoop, and ReadUnique and Upgrade on a Shared line,
+  whose sharers return no line. Where the snoop goes to a unique owner
+  (ReadShared, ReadUnique, Upgrade and ReadOnce on Unique(o)), the slice is
+  read only after all responses are in, and only if none carried a line.
+* Slice writes. A WriteBack on Unique(r), and a WriteUnique without a snoop,
+  write at once. A WriteUnique with a snoop writes after all responses, so
+  that dirty data can be merged. A ReadShared on Unique(o) writes after the
+  responses, and only if one carried dirty data.
+* Completions. No completion is sent before all of the transaction's snoop
+  responses are in, so no node is granted a unique line, and no WriteUnique
+  completes, while another node may still hit on an old copy. A CompData
+  also waits for its line. The Comp of a WriteUnique, and of a WriteBack that
+  writes the slice, waits for the B. A ReadShared whose owner returned dirty
+  data sends its CompData S after the responses, without waiting for its
+  write.
+* Retire. A transaction retires when all its snoop responses, the R or B of
+  every slice access it made, its completion handshake and its CompAck (if
+  one is expected) are in. Only then is the next request of its line looked
+  up, so a later transaction never overtakes a write to the slice or a line
+  still on its way to a node.
+
+Every transaction makes at most one slice access. Because a line has at most
+one active transaction, and a line in the BIB has none, at most one slice
+access to a line is outstanding at any time.
+
+Back-invalidation
+-----------------
+
+An allocation that finds no invalid way evicts a valid entry. In the same
+lookup, the victim's line and presence vector and the class of the evicting
+request move to a free BIB entry ``k``, SnpInvalidate goes to every node in
+the victim's presence vector with snoop ID ``64 + k``, and the way takes the
+new line. The evicting transaction goes on at once and never waits for the
+BIB entry.
+
+When all responses of the BIB entry are in and one carried dirty data, the
+entry writes that line to the slice with AXI ID ``64 + k``, the evicting
+request's class in AWUSER and every strobe set. Clean lines in responses are
+discarded. The entry is freed when its responses are in and, if it wrote,
+its B has arrived. Until then every request to its line waits, whatever its
+opcode, and looks the filter up again after the entry is freed. A BIB entry
+sends no completion.
+
+Ordering
+--------
+
+Requests to one line
+~~~~~~~~~~~~~~~~~~~~
+
+Requests to one line are looked up in the order of their ``s_req``
+handshakes, whatever their nodes and classes, and a request is looked up only
+after the transaction before it on its line has retired. One transaction per
+line is active at a time, so the transactions of a line take effect, complete
+and retire in arrival order and never overlap. For example, node 4 sends
+WriteBack X in class 2 and then ReadShared X in class 7. The ReadShared is
+looked up after the WriteBack's B and retire, finds X missing from the
+filter, and reads the line that the WriteBack wrote.
+
+A line in a BIB entry blocks every request to it until the entry is freed.
+A request that gets an error completion takes no part in line order.
+
+Requests to one filter set
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Lookups of one set act in lookup order, and each sees the filter and NRU
+state that every earlier lookup left, including the lookup in the cycle
+before it. Back-to-back lookups of one set therefore have the same outcome as
+lookups far apart. In particular, a line evicted by one lookup is in the BIB
+for every later lookup, including the next cycle's, and a request for it
+waits.
+
+When every way of a set is valid and busy, a request that needs to allocate
+waits as described under NRU bits and victims. Which of several waiting
+requests gets a way first, and whether a later request to the set gets it
+ahead of them, is free.
+
+Resources
+~~~~~~~~~
+
+* Tracker full. Accepted requests wait in a two-entry holding buffer, which
+  they leave in arrival order as tracker entries free. When the buffer is
+  full ``s_req_ready`` is low.
+* BIB full. A request that needs a victim waits and looks the filter up again
+  after a BIB entry is freed. Requests that need no victim go on.
+* Slice room. A class without room at the slice holds back only its own
+  slice accesses (see Manager port).
+* Backpressure on ``m_snp`` or ``m_cmp`` delays the transactions that wait
+  for those channels and nothing is lost.
+
+What is free
+~~~~~~~~~~~~
+
+* The order of lookups, snoops, slice accesses and completions of different
+  lines. Transactions of different lines overlap freely.
+* The order between a snoop and a completion of different transactions, also
+  when both go to one node.
+* Which of several completions that are ready goes first, and likewise for
+  snoops and slice accesses.
+* The tracker entry (home ID) and BIB entry (snoop ID) used.
+* The order of an error completion against every other message.
+
+Acceptance and room
+~~~~~~~~~~~~~~~~~~~
+
+``s_req_ready`` is a register, high while the holding buffer has a free
+entry. If ``s_req_room[c]`` is high in a cycle, a request of class ``c``
+presented in the next cycle is accepted in that cycle. In this release the
+home node has no class quotas, and every room bit equals the others: high
+when the holding buffer will have a free entry in the next cycle, whatever is
+accepted in this one. All room bits are low in reset and until
+``STATUS.READY``.
+
+Examples
+--------
+
+ReadUnique on a shared line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Nodes 2 and 5 hold line X in S, and the filter has X as Shared with bits 2
+and 5. Node 9 sends ReadUnique X. The lookup writes the entry as Unique(9),
+sets the way's NRU bit, and sends SnpInvalidate X with targets 0x0024 and
+the snoop ID of node 9's tracker entry. Sharers return no line to
+SnpInvalidate, so the slice read goes out at once, with the same slot as AXI
+ID and node 9's class in ARUSER. Say the R beat arrives first. The home node
+keeps the line until both responses (no line) are in, then sends CompData E
+with the slice's line to node 9. Node 9 answers with CompAck carrying the
+completion's home ID, and the transaction retires. If the filter had kept a
+stale bit for node 9, the targets would still be 0x0024.
+
+A ReadShared X from node 5 that arrived meanwhile has waited behind the
+ReadUnique. It is now looked up, finds Unique(9), sends SnpShared to node 9
+and, if node 9 answers with the line, completes with CompData S carrying it
+and leaves X as Shared with bits 5 and 9.
+
+A back-invalidation
+~~~~~~~~~~~~~~~~~~~
+
+Every way of a set is valid, none is busy, and ways 0 to 5 have their NRU bit
+set. Node 3 sends ReadShared Y, which misses. The victim is way 6, which holds
+line V as Unique(1), and node 1 has V in M. In the lookup, V moves to a free
+BIB entry ``k``, SnpInvalidate V goes to node 1 with snoop ID ``64 + k``, and
+way 6 takes Y as Unique(3) with its NRU bit set. Node 3's transaction reads Y
+from the slice and completes with CompData E without waiting for the BIB
+entry.
+
+Node 1 answers with its dirty line and goes to I. The BIB entry writes V to
+the slice with AXI ID ``64 + k``, node 3's class in AWUSER and every strobe
+set, and is freed by the B. A ReadShared V from node 8 that is looked up
+while the entry is valid, even in the cycle right after the lookup of Y,
+waits for it. Its next lookup misses, allocates a way and reads from the
+slice the line that node 1 wrote.
+
+Manager port
+------------
+
++--------------+--------------------------------------------------------------+
+| Access       | Form                                                         |
++==============+==============================================================+
+| Slice read   | AR with ARID = the tracker slot (0 to 63), ARADDR ``{laddr,  |
+|              | slice_id, 6'b0}``, ARLEN 0, ARSIZE 6, ARBURST INCR, ARLOCK   |
+|              | 0, ARCACHE 0b0011, ARPROT 0, ARQOS 0, ARUSER = the request's |
+|              | class. One R beat, RLAST is ignored.                         |
++--------------+--------------------------------------------------------------+
+| Slice write  | AW with AWID = the slot (0 to 79), the same address and      |
+|              | attributes, AWUSER = the request's class, or for a BIB write |
+|              | the class of the request that evicted the line. One W beat   |
+|              | with WLAST set. WSTRB is the request's strobes for a         |
+|              | WriteUnique without snooped data, and all ones otherwise.    |
++--------------+--------------------------------------------------------------+
+
+An ID has at most one access outstanding, so the slice may answer in any
+order. W beats follow the order of their AWs, and as AXI allows a W beat may
+come before its AW. ``m_axi_rready`` and ``m_axi_bready`` are high whenever
+the home node is out of reset and initialized. RRESP and BRESP of SLVERR or
+DECERR are errors, and OKAY or EXOKAY are normal.
+
+A read of class ``c`` is presented (ARVALID raised) only in a cycle in which
+``m_axi_arroom[c]`` is high, and then stays presented until its handshake as
+AXI requires, even if the room bit falls. Writes follow ``m_axi_awroom`` the
+same way, and W beats are not gated. A class without room delays only its
+own accesses. With the room bits tied high the port is a plain AXI4 manager.
+
+Errors
+------
+
+Every error is logged: ``ERR_COUNT`` counts it, ``IRQ_STATUS.ERROR`` is set,
+and if ``ERR_INFO.VALID`` is clear its code, node, ID and line are captured in
+``ERR_INFO`` and ``ERR_ADDR`` with VALID set. The home node never hangs on an
+error.
+
+Request errors
+~~~~~~~~~~~~~~
+
+A request whose address bits [8:6] differ from ``slice_id`` is logged as
+``ERR_WRONG_SLICE``. Otherwise a request with opcode 7, or with a
+caching-only opcode (ReadShared, ReadUnique, Upgrade, WriteBack, Evict) from
+a node 16 to 31, is logged as ``ERR_BAD_OPCODE``. Such a request touches
+nothing: no lookup, no snoop, no slice access. It holds a tracker entry
+until its completion, which has the error bit and state I. That completion
+is CompData for ReadShared, ReadUnique and ReadOnce (its line has no
+meaning) and Comp for every other opcode. It expects no CompAck.
+
+Slice errors
+~~~~~~~~~~~~
+
+A slice read answered SLVERR or DECERR gives CompData with the error bit and
+state I, which expects no CompAck, and is logged as ``ERR_SLICE_READ``. The
+filter keeps the state that the lookup wrote, so the requester's bit is then
+stale.
+
+A write answered SLVERR or DECERR is logged as ``ERR_SLICE_WRITE``. For a
+WriteUnique or WriteBack the Comp carries the error bit. The write of dirty
+data for a ReadShared, whose CompData has already gone, and a BIB write are
+only logged. The slice may then hold stale data for the line.
+
+Protocol errors
+~~~~~~~~~~~~~~~
+
+A message that no state expects is logged and the home node goes on.
+
+* A snoop response with an ID that has no snoop outstanding, or from a node
+  that was not a target or has already answered, is dropped and does not
+  count as an answer (``ERR_SRSP_UNEXPECTED``).
+* A response with dirty data to a snoop of a line that the filter had as
+  Shared counts as the node's answer, and its data is discarded
+  (``ERR_SRSP_DIRTY_SHARED``).
+* A second response with dirty data to one snoop counts as the node's answer,
+  and its data is discarded (``ERR_SRSP_DIRTY_TWICE``). The first one's data
+  is used.
+* A CompAck for a tracker entry that does not expect one (free, error
+  completion, no CompAck due, or already acknowledged) is dropped
+  (``ERR_ACK_UNEXPECTED``).
+
+A response to SnpInvalidate with a clean line is outside the requester rules.
+The home node may use the line as it would use a slice read, or ignore it.
+
+Filter ECC
+~~~~~~~~~~
+
+Each filter way is protected by SECDED. A correctable error is corrected in
+the lookup, the corrected row is written back, ``ECC_CORR`` counts one, and
+``IRQ_STATUS.ECC_CORR`` is set. An uncorrectable way is logged as
+``ERR_FILTER_UNCORR`` and treated as invalid. The coherence of the line it
+held is then lost, and software must reset the home node, the requesters and
+the slice.
+
+Error codes
+~~~~~~~~~~~
+
++------+---------------------------+-----------+-------------+----------------+
+| Code | Name                      | Node      | ID          | Line           |
++======+===========================+===========+=============+================+
+| 1    | ``ERR_WRONG_SLICE``       | requester | transaction | request        |
+|      |                           |           | ID          | address        |
++------+---------------------------+-----------+-------------+----------------+
+| 2    | ``ERR_BAD_OPCODE``        | requester | transaction | request        |
+|      |                           |           | ID          | address        |
++------+---------------------------+-----------+-------------+----------------+
+| 3    | ``ERR_SLICE_READ``        | 0         | slot        | the access's   |
+|      |                           |           |             | line           |
++------+---------------------------+-----------+-------------+----------------+
+| 4    | ``ERR_SLICE_WRITE``       | 0         | slot        | the access's   |
+|      |                           |           |             | line           |
++------+---------------------------+-----------+-------------+----------------+
+| 5    | ``ERR_SRSP_UNEXPECTED``   | responder | snoop ID    | 0              |
++------+---------------------------+-----------+-------------+----------------+
+| 6    | ``ERR_SRSP_DIRTY_TWICE``  | responder | snoop ID    | 0              |
++------+---------------------------+-----------+-------------+----------------+
+| 7    | ``ERR_SRSP_DIRTY_SHARED`` | responder | snoop ID    | 0              |
++------+---------------------------+-----------+-------------+----------------+
+| 8    | ``ERR_ACK_UNEXPECTED``    | 0         | home ID     | 0              |
++------+---------------------------+-----------+-------------+----------------+
+| 9    | ``ERR_FILTER_UNCORR``     | requester | way         | the looked-up  |
+|      |                           |           |             | line (its set  |
+|      |                           |           |             | bits give the  |
+|      |                           |           |             | set)           |
++------+---------------------------+-----------+-------------+----------------+
+
+The line is captured as address bits [47:9]. ``ERR_ADDR`` reads bits [8:0]
+as zero, also for a request with the wrong slice.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses, with the slice's conventions.
+Reads of undefined addresses return zero with PSLVERR. Writes to undefined
+addresses and to read-only registers are ignored and answered PSLVERR. PSTRB
+must be all ones on writes, and other strobes give PSLVERR and no write. Every
+access completes with PREADY high in its access phase (no wait states).
+
++--------+--------------+--------+------------+-------------------------------+
+| Offset | Name         | Access | Reset      | Fields                        |
++========+==============+========+============+===============================+
+| 0x000  | ID           | RO     | 0x41544E01 | Identification                |
++--------+--------------+--------+------------+-------------------------------+
+| 0x004  | CONFIG       | RO     | see notes  | [3:0] SET_W, [13:8] tracker   |
+|        |              |        |            | entries - 1, [20:16] BIB      |
+|        |              |        |            | entries - 1                   |
++--------+--------------+--------+------------+-------------------------------+
+| 0x00C  | STATUS       | RO     | 0          | [0] READY (init sweep done),  |
+|        |              |        |            | [1] IDLE                      |
++--------+--------------+--------+------------+-------------------------------+
+| 0x010  | IRQ_STATUS   | W1C    | 0          | [0] ERROR (an error was       |
+|        |              |        |            | logged), [1] ECC_CORR         |
++--------+--------------+--------+------------+-------------------------------+
+| 0x014  | IRQ_MASK     | RW     | 0          | same bits as IRQ_STATUS       |
++--------+--------------+--------+------------+-------------------------------+
+| 0x018  | ERR_COUNT    | RW     | 0          | errors logged, saturating (a  |
+|        |              |        |            | write clears)                 |
++--------+--------------+--------+------------+-------------------------------+
+| 0x01C  | ERR_INFO     | RO     | 0          | first error since the log was |
+|        |              |        |            | cleared: [3:0] code, [12:8]   |
+|        |              |        |            | node, [23:16] ID, [31] VALID  |
++--------+--------------+--------+------------+-------------------------------+
+| 0x020  | ERR_ADDR_LO  | RO     | 0          | [31:0] address bits [31:0] of |
+|        |              |        |            | the first error's line        |
++--------+--------------+--------+------------+-------------------------------+
+| 0x024  | ERR_ADDR_HI  | RW     | 0          | [15:0] address bits [47:32]   |
+|        |              |        |            | (read only), [31] write 1 to  |
+|        |              |        |            | clear the log, reads 0        |
++--------+--------------+--------+------------+-------------------------------+
+| 0x040  | ECC_CORR     | RW     | 0          | corrected filter rows,        |
+|        |              |        |            | saturating (a write clears)   |
++--------+--------------+--------+------------+-------------------------------+
+
+Notes on the registers:
+
+* ``CONFIG`` reads 0x000F3F0A at full size, 0x000F3F07 in the layout build
+  and 0x000F3F02 with ``SET_W`` 2.
+* ``STATUS.IDLE`` is set when no tracker entry or BIB entry is valid and no
+  snoop or slice access is in flight. Entries waiting for CompAck count as
+  valid.
+* ``irq`` is high while ``IRQ_STATUS & IRQ_MASK`` is non-zero. Writing 1 to an
+  ``IRQ_STATUS`` bit clears it.
+* Clearing the log (writing 1 to ``ERR_ADDR_HI[31]``) sets ``ERR_INFO``,
+  ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` to zero, and the next error is
+  captured.
+* Counters saturate at 0xFFFFFFFF, and a write of any value clears them.
+* An event in the same cycle as the write that clears its bit, its counter or
+  the log wins: the bit stays set, the counter counts the event after the
+  clear, and the log captures the error.
+* When several errors occur in one cycle, ``ERR_COUNT`` counts each, and which
+  of them the log captures is free.
+* The APB port serves accesses during the init sweep.
+
+Performance
+-----------
+
+The filter takes one lookup a cycle, sustained, and the home node sends one
+snoop, one completion, one AR and one AW with its W a cycle, and takes one
+snoop response, one R and one B a cycle.
+
++---------------+------------------------------------+------------------------+
+| Figure        | Conditions                         | Target                 |
++===============+====================================+========================+
+| Added read    | One ReadShared at a time that      | Cycles from the        |
+| latency       | needs no snoop (a miss with an     | ``s_req`` handshake to |
+|               | invalid way, or a Shared line).    | the AR handshake, plus |
+|               | ARREADY, the room bits and         | cycles from the R      |
+|               | ``m_cmp_ready`` high.              | handshake to the       |
+|               |                                    | ``m_cmp`` handshake:   |
+|               |                                    | at most 8              |
++---------------+------------------------------------+------------------------+
+| Completion    | ReadOnce, and ReadShared of lines  | CompData handshakes in |
+| throughput    | already Shared, never two in       | at least 95% of 20,000 |
+|               | flight on one line, presented      | cycles                 |
+|               | whenever the room bits allow.      |                        |
+|               | ``m_cmp_ready`` high, CompAck in   |                        |
+|               | the cycle after each completion.   |                        |
+|               | The slice answers after 20 cycles  |                        |
+|               | without backpressure.              |                        |
++---------------+------------------------------------+------------------------+
+| Allocation    | The filter full, so that every     | At least 10,000        |
+| throughput    | ReadShared misses and evicts a     | allocations in 20,000  |
+|               | valid clean entry. Every snooped   | cycles                 |
+|               | node answers 10 cycles after the   |                        |
+|               | snoop handshake. Other conditions  |                        |
+|               | as above.                          |                        |
++---------------+------------------------------------+------------------------+
+
+The latency target splits as 6 cycles from the request handshake to the AR
+and 2 from the R beat to the completion. The BIB is sized for the allocation
+figure: each evicted entry is held for about one snoop round trip.
+
+Not in this release
+-------------------
+
+Per-class tracker quotas and per-class BIB caps are not built, so every room
+bit is equal and any class may fill the tracker and the BIB. Filter errors
+cannot be injected, so the filter ECC paths cannot be exercised from the
+ports. The home node has no event counters.
