@@ -11,6 +11,12 @@ APB4 port. This document is what verification works from: it states what is
 seen at the ports and registers, and the outcome wherever requests meet on
 one line or one resource. It describes release 1.0 of the slice.
 
+The snoop-filter home node that sits in front of each slice and keeps its
+lines coherent with the cores' caches is a separate block with its own
+specification, the document "Home node interface specification"
+(``doc/hn_interface.rst``). The slice sees the home node as one more AXI4
+requester.
+
 Parameters
 ----------
 
