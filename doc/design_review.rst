@@ -322,3 +322,87 @@ were older than the change.
        holds four goes back to its class queue.
      - ``replay_class_share`` (four parked reads of the other class, whose
        hits stay within 16 cycles), ``replay_class_share.one_waiter``
+
+Home node
+---------
+
+The plan of the snoop-filter home node was read with the requirements by a
+reviewer who had no part in it. All five findings were accepted and the
+design carries each fix. The rows are numbered H1 to H5 to keep them apart
+from the slice's rows. None of the tests and models named here is written
+yet. The models are ``model/hn_messages.m`` (the message model) and
+``model/hn_pipeline.m`` (the pipeline model), run by ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - B's ReadShared X is active, C's ReadShared X waits behind it and D's
+       ReadUnique X behind C. When B retires, C looks up again, matches D as
+       the youngest entry of X and waits behind it, while D waits for C.
+       Separately, the class round-robin could issue two requests to one
+       line out of arrival order, so a node's WriteBack X followed by its
+       ReadShared X in another class could read the slice before the write.
+     - Hang, stale data
+     - The line queue is formed once, at allocation, in arrival order: a
+       new entry is linked behind the youngest valid entry of its line, and
+       only the head of a line's queue is issued.
+     - ``hn_line_order`` (three and more requests to one line from
+       different nodes and classes, and a WriteBack then a ReadShared from
+       one node in two classes); the pipeline model with three requests on
+       one line
+   * - H2
+     - A and B hold X in S. A's Upgrade sends SnpInvalidate to B and the
+       dataless Comp at once. A stores X and then a flag, and B, whose snoop
+       is still delayed, reads the new flag and then the old X from its S
+       copy. A WriteUnique of a shared line completed the same way.
+     - Stale read, two writers
+     - Every completion waits for all of its transaction's snoop
+       responses, and a WriteUnique writes the slice only after them.
+     - ``hn_held_snoop`` (Upgrade and WriteUnique with a sharer whose
+       response is held for many cycles, checked by the single-writer and
+       latest-store rules); the message model
+   * - H3
+     - C's ReadShared Y in S3 evicts V, dirty at A, to a BIB entry that is
+       valid only from the next cycle. D's ReadShared V is in S2 in that
+       cycle and finds V neither in the forwarded row nor in the BIB. It
+       allocates, reads the old V from the slice and is granted E while A
+       still holds M.
+     - Data corruption
+     - S3 also compares its line with the victim that the previous S3 moved
+       to the BIB and, on a match, waits for that BIB entry.
+     - ``hn_victim_b2b`` (an allocation that evicts V, followed in the next
+       cycle by a request for V, with V dirty at its holder); the pipeline
+       model
+   * - H4
+     - Class 0 at a tracker maximum of 2. Cores A and B each have a
+       one-entry write-back buffer whose WriteBack waits at the intake.
+       Their ReadShared completions arrive, but installing needs an
+       eviction, so neither sends CompAck and neither entry retires.
+     - Hang
+     - A requester sends CompAck as soon as the completion arrives, and
+       answers snoops to the line from its fill buffer until it is
+       installed. The specification states this among the requester rules.
+     - ``hn_compack_wb_buffer`` (requester models that write back only to
+       make room for fills, with one-entry write-back buffers and small
+       tracker limits under random traffic); the message model with a
+       one-entry write-back buffer
+   * - H5
+     - With silent clean drops the filter runs full, so every allocation
+       evicts and holds a BIB entry for a snoop round trip, and a dirty
+       victim adds a slice write. Eight BIB entries sustained only 0.4 to
+       0.8 allocations a cycle, and the 95% completion figure over 20,000
+       cycles could not hold for caching reads, since 19,000 of them
+       overflow the filter and snoop.
+     - Budget miss
+     - The BIB has 16 entries. The 95% figure applies to requests that need
+       neither a snoop nor an allocation, and a separate figure asks for
+       one allocation every two cycles with the filter full and holders
+       answering in 10 cycles.
+     - ``hn_perf_cmp`` and ``hn_perf_alloc``
