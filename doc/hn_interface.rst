@@ -18,8 +18,7 @@ filter entries that were evicted while their holders are being invalidated.
 The filter is looked up once a cycle. This document is what verification
 works from. It states what is seen at the ports and registers, and the
 outcome wherever requests meet on one line, one filter set or one resource.
-The home node has the slice's clock (about 360 MHz) and is written in the
-same way.
+The home node runs on the slice's clock (about 360 MHz).
 
 Parameters
 ----------
@@ -79,7 +78,7 @@ Request channel
 Port                      Dir    Description
 ========================  =====  =============================================
 ``s_req_valid``           in     Request valid
-``s_req_ready``           out    Request accepted. A register, never a
+``s_req_ready``           out    Ready for a request. A register, never a
                                  function of the request presented in the same
                                  cycle.
 ``s_req_opcode[2:0]``     in     Request opcode
@@ -258,6 +257,20 @@ whole line, and its strobes are ignored. The transaction ID is returned
 unchanged on the completion and never interpreted, so the home node orders
 nothing by it.
 
+Acceptance and room
+~~~~~~~~~~~~~~~~~~~
+
+An accepted request takes a tracker entry in the cycle of its handshake
+when one is free, and otherwise waits in a two-entry holding buffer, which
+requests leave in arrival order. ``s_req_ready`` is a register, high while
+the holding buffer has a free entry, so it never depends on the request
+presented in the same cycle. If ``s_req_room[c]`` is high in a cycle, a request of class ``c``
+presented in the next cycle is accepted in that cycle. In this release the
+home node has no class quotas, and every room bit equals the others: high
+when the holding buffer will have a free entry in the next cycle, whatever is
+accepted in this one. All room bits are low in reset and until
+``STATUS.READY``.
+
 Snoops and responses
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -340,12 +353,11 @@ Entries
 ~~~~~~~
 
 A filter entry holds a valid bit, a unique bit, a 16-bit presence vector with
-one bit per caching node, and the tag. We write the state of a line as:
-
-* miss, when no valid entry has its tag in the set;
-* Shared(P), a valid entry with the unique bit clear and presence vector P;
-* Unique(o), a valid entry with the unique bit set and only bit ``o`` in the
-  presence vector, where node ``o`` may hold the line in E or M.
+one bit per caching node, and the tag. We write the filter state of a line
+as miss when no valid entry of its set has its tag, as Shared(P) for a valid
+entry with the unique bit clear and presence vector P, and as Unique(o) for a
+valid entry with the unique bit set and only bit ``o`` in the presence
+vector. Node ``o`` may then hold the line in E or M.
 
 An entry whose presence vector would become empty is invalidated instead.
 The filter may keep a presence bit for a node that no longer holds the line,
@@ -373,7 +385,9 @@ victim way is:
 3. otherwise the lowest way that is not busy.
 
 A way is busy from the lookup that finds a line in it, or allocates a line
-into it, until that transaction retires. When every way of the set is valid
+into it, until that transaction retires. A transaction that invalidates its
+entry still holds the way, which is why the first rule takes an invalid way
+whether or not it is busy. When every way of the set is valid
 and busy, the request waits and looks the filter up again after a
 transaction that holds a way of the set has retired. A valid victim moves to
 the BIB (see Back-invalidation), and when no BIB entry is free the request
@@ -488,11 +502,13 @@ Notes on the table:
   they were.
 * A snoop goes out as one message to all its targets. When ``P-r`` is empty
   no snoop is sent.
-* Every Comp of a write (WriteUnique, WriteBack, Evict) has state I.
+* Every Comp of WriteUnique, WriteBack and Evict has state I.
 * The CompData of a read carries the line from a snoop response if one
   carried it, otherwise the line of the slice read. CompData M is given only
   for a ReadUnique (or an Upgrade treated as one) whose owner answered with
-  dirty data, and that data is not written to the slice.
+  dirty data, and that data is not written to the slice. Only a ReadShared
+  writes snooped dirty data to the slice and only a WriteUnique merges it.
+  The line that a ReadOnce gets from SnpOnce is never written.
 * A WriteUnique whose snoop brings dirty data writes the whole line with
   every strobe set: the request's bytes where its strobes are set, the
   snooped bytes elsewhere.
@@ -529,9 +545,10 @@ channel, where it leaves in its turn. The rest follows these rules.
   up, so a later transaction never overtakes a write to the slice or a line
   still on its way to a node.
 
-Every transaction makes at most one slice access. Because a line has at most
-one active transaction, and a line in the BIB has none, at most one slice
-access to a line is outstanding at any time.
+Every transaction makes at most one slice access and sends at most one
+snoop. Because a line has at most one active transaction, and a line in the
+BIB has none, at most one snoop and at most one slice access of a line are
+outstanding at any time.
 
 Back-invalidation
 -----------------
@@ -587,15 +604,21 @@ ahead of them, is free.
 Resources
 ~~~~~~~~~
 
-* Tracker full. Accepted requests wait in a two-entry holding buffer, which
-  they leave in arrival order as tracker entries free. When the buffer is
-  full ``s_req_ready`` is low.
+* Tracker full. Accepted requests wait in the holding buffer until entries
+  retire, and while it is full ``s_req_ready`` and the room bits are low.
 * BIB full. A request that needs a victim waits and looks the filter up again
-  after a BIB entry is freed. Requests that need no victim go on.
+  after a BIB entry is freed. Requests that need no victim go on. Which of
+  several waiting requests gets the freed entry is free.
 * Slice room. A class without room at the slice holds back only its own
   slice accesses (see Manager port).
 * Backpressure on ``m_snp`` or ``m_cmp`` delays the transactions that wait
   for those channels and nothing is lost.
+
+Only the intake waits for free entries. A tracker or BIB entry waits only
+for snoop responses, the slice, the completion channel and CompAck, and the
+requester rules keep each of these independent of new requests. With the
+requester rules kept and a slice that answers every access, every request
+therefore completes.
 
 What is free
 ~~~~~~~~~~~~
@@ -608,17 +631,6 @@ What is free
   snoops and slice accesses.
 * The tracker entry (home ID) and BIB entry (snoop ID) used.
 * The order of an error completion against every other message.
-
-Acceptance and room
-~~~~~~~~~~~~~~~~~~~
-
-``s_req_ready`` is a register, high while the holding buffer has a free
-entry. If ``s_req_room[c]`` is high in a cycle, a request of class ``c``
-presented in the next cycle is accepted in that cycle. In this release the
-home node has no class quotas, and every room bit equals the others: high
-when the holding buffer will have a free entry in the next cycle, whatever is
-accepted in this one. All room bits are low in reset and until
-``STATUS.READY``.
 
 Examples
 --------
@@ -640,7 +652,9 @@ stale bit for node 9, the targets would still be 0x0024.
 A ReadShared X from node 5 that arrived meanwhile has waited behind the
 ReadUnique. It is now looked up, finds Unique(9), sends SnpShared to node 9
 and, if node 9 answers with the line, completes with CompData S carrying it
-and leaves X as Shared with bits 5 and 9.
+and leaves X as Shared with bits 5 and 9. If node 9 has stored to X
+meanwhile, its line is dirty and is also written to the slice, and the
+ReadShared retires after that write's B.
 
 A back-invalidation
 ~~~~~~~~~~~~~~~~~~~
@@ -676,6 +690,7 @@ Manager port
 |              | the class of the request that evicted the line. One W beat   |
 |              | with WLAST set. WSTRB is the request's strobes for a         |
 |              | WriteUnique without snooped data, and all ones otherwise.    |
+|              | WDATA bytes whose strobe is clear are undefined.             |
 +--------------+--------------------------------------------------------------+
 
 An ID has at most one access outstanding, so the slice may answer in any
@@ -695,8 +710,7 @@ Errors
 
 Every error is logged: ``ERR_COUNT`` counts it, ``IRQ_STATUS.ERROR`` is set,
 and if ``ERR_INFO.VALID`` is clear its code, node, ID and line are captured in
-``ERR_INFO`` and ``ERR_ADDR`` with VALID set. The home node never hangs on an
-error.
+``ERR_INFO`` and ``ERR_ADDR`` with VALID set. An error never stops the home node.
 
 Request errors
 ~~~~~~~~~~~~~~
@@ -826,8 +840,9 @@ access completes with PREADY high in its access phase (no wait states).
 |        |              |        |            | the first error's line        |
 +--------+--------------+--------+------------+-------------------------------+
 | 0x024  | ERR_ADDR_HI  | RW     | 0          | [15:0] address bits [47:32]   |
-|        |              |        |            | (read only), [31] write 1 to  |
-|        |              |        |            | clear the log, reads 0        |
+|        |              |        |            | (read only), [31] CLEAR       |
+|        |              |        |            | (write 1 to clear the log,    |
+|        |              |        |            | reads 0)                      |
 +--------+--------------+--------+------------+-------------------------------+
 | 0x040  | ECC_CORR     | RW     | 0          | corrected filter rows,        |
 |        |              |        |            | saturating (a write clears)   |
@@ -842,9 +857,9 @@ Notes on the registers:
   valid.
 * ``irq`` is high while ``IRQ_STATUS & IRQ_MASK`` is non-zero. Writing 1 to an
   ``IRQ_STATUS`` bit clears it.
-* Clearing the log (writing 1 to ``ERR_ADDR_HI[31]``) sets ``ERR_INFO``,
-  ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` to zero, and the next error is
-  captured.
+* Writing 1 to ``ERR_ADDR_HI.CLEAR`` clears the log: ``ERR_INFO``,
+  ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` read zero, and the next error is
+  captured. A write with bit 31 clear changes nothing.
 * Counters saturate at 0xFFFFFFFF, and a write of any value clears them.
 * An event in the same cycle as the write that clears its bit, its counter or
   the log wins: the bit stays set, the counter counts the event after the
@@ -877,7 +892,8 @@ snoop response, one R and one B a cycle.
 |               | whenever the room bits allow.      |                        |
 |               | ``m_cmp_ready`` high, CompAck in   |                        |
 |               | the cycle after each completion.   |                        |
-|               | The slice answers after 20 cycles  |                        |
+|               | The slice gives each R beat 20     |                        |
+|               | cycles after its AR handshake,     |                        |
 |               | without backpressure.              |                        |
 +---------------+------------------------------------+------------------------+
 | Allocation    | The filter full, so that every     | At least 10,000        |
