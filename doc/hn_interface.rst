@@ -157,12 +157,21 @@ Manager and room
 ========================  =====  =============================================
 Port                      Dir    Description
 ========================  =====  =============================================
-``m_axi_*``               AXI4   Manager towards the slice: 512-bit data,
-                                 48-bit address, 8-bit ID, 4-bit ARUSER and
-                                 AWUSER (the class). Channels AR, R, AW, W and
-                                 B with the usual signals, including ARLOCK,
-                                 ARCACHE, ARPROT, ARQOS and their AW
-                                 counterparts. There is no WID.
+``m_axi_ar*``             out    AR channel: ``arvalid``, ``arready`` (in),
+                                 ``arid[7:0]``, ``araddr[47:0]``,
+                                 ``arlen[7:0]``, ``arsize[2:0]``,
+                                 ``arburst[1:0]``, ``arlock``,
+                                 ``arcache[3:0]``, ``arprot[2:0]``,
+                                 ``arqos[3:0]``, ``aruser[3:0]`` (the class)
+``m_axi_r*``              in     R channel: ``rvalid``, ``rready`` (out),
+                                 ``rid[7:0]``, ``rdata[511:0]``,
+                                 ``rresp[1:0]``, ``rlast``
+``m_axi_aw*``             out    AW channel, the same signals as AR
+``m_axi_w*``              out    W channel: ``wvalid``, ``wready`` (in),
+                                 ``wdata[511:0]``, ``wstrb[63:0]``, ``wlast``.
+                                 There is no WID.
+``m_axi_b*``              in     B channel: ``bvalid``, ``bready`` (out),
+                                 ``bid[7:0]``, ``bresp[1:0]``
 ``m_axi_arroom[15:0]``    in     Per-class room for reads at the slice. Tie
                                  high for a memory without room outputs.
 ``m_axi_awroom[15:0]``    in     The same for writes
@@ -174,8 +183,11 @@ Configuration
 ========================  =====  =============================================
 Port                      Dir    Description
 ========================  =====  =============================================
-``s_apb_*``               APB4   Completer: 12-bit address, 32-bit data,
-                                 PSTRB, PPROT (ignored), PREADY, PSLVERR
+``s_apb_p*``              in     APB4 completer: ``psel``, ``penable``,
+                                 ``pwrite``, ``paddr[11:0]``,
+                                 ``pwdata[31:0]``, ``pstrb[3:0]``,
+                                 ``pprot[2:0]`` (ignored)
+``s_apb_p*``              out    ``pready``, ``prdata[31:0]``, ``pslverr``
 ========================  =====  =============================================
 
 Reset and initialization
@@ -345,6 +357,9 @@ the decision table and the absence of deadlock depend on them.
   hold. A non-caching node never holds a line. Clean lines may be dropped
   silently.
 * It answers snoops as the table of snoops above shows.
+* A snoop response comes at the earliest in the cycle after the snoop's
+  handshake, and a CompAck at the earliest in the cycle after its
+  completion's handshake.
 
 Snoop filter
 ------------
