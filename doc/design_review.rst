@@ -390,9 +390,10 @@ yet. The models are ``model/hn_messages.m`` (the message model) and
        answers snoops to the line from its fill buffer until it is
        installed. The specification states this among the requester rules.
      - ``hn_compack_wb_buffer`` (requester models that write back only to
-       make room for fills, with one-entry write-back buffers and small
-       tracker limits under random traffic); the message model with a
-       one-entry write-back buffer
+       make room for fills, with one-entry write-back buffers, under random
+       traffic that keeps the tracker full; class maxima of 1 and 2 join
+       the test when per-class tracker quotas are built); the message model
+       with a one-entry write-back buffer
    * - H5
      - With silent clean drops the filter runs full, so every allocation
        evicts and holds a BIB entry for a snoop round trip, and a dirty
