@@ -921,7 +921,7 @@ snoop response, one R and one B a cycle.
 
 The latency target splits as 6 cycles from the request handshake to the AR
 and 2 from the R beat to the completion. The BIB is sized for the allocation
-figure: each evicted entry is held for about one snoop round trip.
+figure, because each evicted entry is held for about one snoop round trip.
 
 Not in this release
 -------------------
