@@ -272,14 +272,14 @@ nothing by it.
 Acceptance and room
 ~~~~~~~~~~~~~~~~~~~
 
-An accepted request takes a tracker entry in the cycle of its handshake
-when one is free, and otherwise waits in a two-entry holding buffer, which
-requests leave in arrival order. ``s_req_ready`` is a register, high while
-the holding buffer has a free entry, so it never depends on the request
-presented in the same cycle. If ``s_req_room[c]`` is high in a cycle, a request of class ``c``
+An accepted request takes a tracker entry in the cycle of its handshake when
+one is free, and otherwise waits in a two-entry holding buffer, which requests
+leave in arrival order. ``s_req_ready`` is a register, high while the holding
+buffer has a free entry, so it never depends on the request presented in the
+same cycle. If ``s_req_room[c]`` is high in a cycle, a request of class ``c``
 presented in the next cycle is accepted in that cycle. In this release the
-home node has no class quotas, and every room bit equals the others: high
-when the holding buffer will have a free entry in the next cycle, whatever is
+home node has no class quotas, and every room bit equals the others: high when
+the holding buffer will have a free entry in the next cycle, whatever is
 accepted in this one. All room bits are low in reset and until
 ``STATUS.READY``.
 
@@ -725,7 +725,8 @@ Errors
 
 Every error is logged: ``ERR_COUNT`` counts it, ``IRQ_STATUS.ERROR`` is set,
 and if ``ERR_INFO.VALID`` is clear its code, node, ID and line are captured in
-``ERR_INFO`` and ``ERR_ADDR`` with VALID set. An error never stops the home node.
+``ERR_INFO`` and ``ERR_ADDR`` with VALID set. An error never stops the home
+node.
 
 Request errors
 ~~~~~~~~~~~~~~
