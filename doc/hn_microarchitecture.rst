@@ -105,7 +105,12 @@ in S3 writes ``bib_alloc_laddr`` and ``bib_alloc_cls`` into it, valid from the
 next cycle, and in the same cycle the pipeline sends the entry's
 SnpInvalidate with ID ``64 + bib_alloc_idx``. Because that entry is not valid
 yet for the lookup behind it, S3 also compares its line with the previous
-S3's victim line.
+S3's victim line. ``bib_full`` counts an allocation of the previous cycle, so
+two allocations in consecutive cycles never take one entry.
+
+The BIB reports one free a cycle. An entry that has finished stays valid,
+matching lookups and counting as taken, until its free is reported, so that
+no parked request misses the wake-up when two entries finish together.
 
 Snoops
 ~~~~~~
@@ -143,8 +148,10 @@ Data buffer
 ~~~~~~~~~~~
 
 Writes take effect in the next cycle and reads are registered (address in
-one cycle, data in the next). The intake port writes a line with its
-strobes as given. The snoop and memory ports merge: they write the bytes
+one cycle, data in the next). The intake port writes every allocated slot,
+with strobes chosen by opcode: the request's strobes for a WriteUnique, all
+ones for a WriteBack and none for every other request, so that a read never
+keeps the strobes of the slot's previous occupant. The snoop and memory ports merge: they write the bytes
 whose strobe is clear, every byte in BIB slots, and then set every strobe.
 A WriteUnique's snoop data therefore lands under the inverse of its strobes.
 
