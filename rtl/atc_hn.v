@@ -593,9 +593,12 @@ module atc_hn #(
   );
 
   // Registers
-  atc_hn_regs u_regs (
+  atc_hn_regs #(
+      .SET_W(SET_W)
+  ) u_regs (
       .clk             (clk),
       .rst_n           (rst_n),
+      .slice_id        (slice_id),
       .s_apb_psel      (s_apb_psel),
       .s_apb_penable   (s_apb_penable),
       .s_apb_pwrite    (s_apb_pwrite),
