@@ -1,0 +1,152 @@
+// Assertions on the back-invalidation buffer
+
+module atc_hn_bib_chk #(
+    // A finished entry is freed within this many cycles: the free pick turns
+    // round 16 entries, one a cycle
+    parameter int FREE_BOUND = 16
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [38:0] q_laddr,
+    input logic        q_hit,
+    input logic [ 3:0] q_idx,
+    input logic        full,
+    input logic [ 3:0] alloc_idx,
+    input logic        alloc_valid,
+    input logic [38:0] alloc_laddr,
+    input logic        snp_done_valid,
+    input logic [ 6:0] snp_done_id,
+    input logic        aw_valid,
+    input logic        aw_ready,
+    input logic [ 3:0] aw_idx,
+    input logic [38:0] aw_laddr,
+    input logic        wr_done_valid,
+    input logic [ 6:0] wr_done_id,
+    input logic        free_valid,
+    input logic [ 3:0] free_idx,
+    input logic        idle,
+    // Internal
+    input logic [15:0] valid_reg,
+    input logic [ 1:0] state_reg [16],
+    input logic [38:0] laddr_reg [16]
+);
+
+  localparam logic [1:0] ST_SNOOP = 2'd0;
+  localparam logic [1:0] ST_WRITE = 2'd1;
+  localparam logic [1:0] ST_WAIT_B = 2'd2;
+  localparam logic [1:0] ST_DONE = 2'd3;
+
+  logic       snp_done_bib;
+  logic       wr_done_bib;
+  logic [3:0] snp_done_idx;
+  logic [3:0] wr_done_idx;
+
+  assign snp_done_bib = snp_done_valid && snp_done_id[6:4] == 3'b100;
+  assign wr_done_bib = wr_done_valid && wr_done_id[6:4] == 3'b100;
+  assign snp_done_idx = snp_done_id[3:0];
+  assign wr_done_idx = wr_done_id[3:0];
+
+  // Reference results from the entries
+  logic       match_any;
+  logic       alloc_dup;
+  logic       lines_distinct;
+  logic [4:0] lowest_free;
+
+  always_comb begin
+    match_any = 1'b0;
+    alloc_dup = 1'b0;
+    lines_distinct = 1'b1;
+    lowest_free = 5'd16;
+    for (int i = 15; i >= 0; i--) begin
+      if (!valid_reg[i]) lowest_free = 5'(i);
+    end
+    for (int i = 0; i < 16; i++) begin
+      if (valid_reg[i] && laddr_reg[i] == q_laddr) match_any = 1'b1;
+      if (valid_reg[i] && laddr_reg[i] == alloc_laddr) alloc_dup = 1'b1;
+      for (int j = i + 1; j < 16; j++) begin
+        if (valid_reg[i] && valid_reg[j] && laddr_reg[i] == laddr_reg[j]) lines_distinct = 1'b0;
+      end
+    end
+  end
+
+  // Allocation
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !full);
+
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> !valid_reg[alloc_idx] && lowest_free == {1'b0, alloc_idx});
+
+  a_alloc_new_line :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !alloc_dup);
+
+  a_full_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) full == (&valid_reg));
+
+  a_alloc_valid_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |=> valid_reg[$past(alloc_idx)] && state_reg[$past(alloc_idx)] == ST_SNOOP &&
+                      laddr_reg[$past(alloc_idx)] == $past(alloc_laddr));
+
+  // Line match
+  a_lines_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) lines_distinct);
+
+  a_match_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_hit == match_any && (!q_hit || (valid_reg[q_idx] && laddr_reg[q_idx] == q_laddr)));
+
+  a_idle_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) idle == (valid_reg == 16'd0));
+
+  // Events reach an entry that waits for them
+  a_snoop_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_done_bib |-> valid_reg[snp_done_idx] && state_reg[snp_done_idx] == ST_SNOOP);
+
+  a_write_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_done_bib |-> valid_reg[wr_done_idx] && state_reg[wr_done_idx] == ST_WAIT_B);
+
+  // Slice write handshake
+  a_aw_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid |-> valid_reg[aw_idx] && state_reg[aw_idx] == ST_WRITE && aw_laddr == laddr_reg[aw_idx]);
+
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid && !aw_ready |=> aw_valid);
+
+  // Free
+  a_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid |-> valid_reg[free_idx] && state_reg[free_idx] == ST_DONE);
+
+  a_free_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid |=> !valid_reg[$past(free_idx)]);
+
+  for (genvar g = 0; g < 16; g++) begin : g_entry
+    int unsigned done_cycles;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !(valid_reg[g] && state_reg[g] == ST_DONE)) done_cycles <= 0;
+      else done_cycles <= done_cycles + 1;
+    end
+
+    a_free_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) done_cycles < FREE_BOUND);
+
+    // An entry waiting to write is offered
+    a_write_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_reg[g] && state_reg[g] == ST_WRITE |-> aw_valid);
+  end
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {valid_reg, full, alloc_idx, q_hit, aw_valid, free_valid, idle}
+  ));
+
+endmodule
+
+bind atc_hn_bib atc_hn_bib_chk u_chk (.*);
