@@ -162,9 +162,12 @@ module atc_hn_bib (
       state_next[snp_done_idx] = (snp_done_data && snp_done_dirty) ? ST_WRITE : ST_DONE;
     end
 
+    // An offer stays on its entry until taken
     if (aw_any && aw_ready) begin
       state_next[aw_pick] = ST_WAIT_B;
       aw_ptr_next = aw_pick + 1'b1;
+    end else if (aw_any) begin
+      aw_ptr_next = aw_pick;
     end
 
     if (wr_done_bib && valid_reg[wr_done_idx] && state_reg[wr_done_idx] == ST_WAIT_B) begin

@@ -179,7 +179,7 @@ module atc_hn_decide (
     endcase
 
     if (!keep) begin
-      new_unique = 1'b0;
+      new_unique   = 1'b0;
       new_presence = {HN_CNODES{1'b0}};
     end
   end

@@ -42,12 +42,12 @@ module atc_hn_pipe #(
     output reg  [15:0] s3_plan,
 
     // Snoop request
-    output reg         snp_req_valid,
-    output reg  [ 6:0] snp_req_id,
-    output reg  [ 1:0] snp_req_op,
-    output reg  [15:0] snp_req_targets,
-    output reg  [38:0] snp_req_laddr,
-    output reg         snp_req_unique,
+    output reg        snp_req_valid,
+    output reg [ 6:0] snp_req_id,
+    output reg [ 1:0] snp_req_op,
+    output reg [15:0] snp_req_targets,
+    output reg [38:0] snp_req_laddr,
+    output reg        snp_req_unique,
 
     output wire        ecc_corr_valid,
     output wire        err_valid,
@@ -471,7 +471,7 @@ module atc_hn_pipe #(
     end
 
     // Writing back an uncorrectable row also clears its bad ways
-    row_wr = s3_valid_reg && (row_new != row_c || corr_c || (|uncorr_c));
+    row_wr  = s3_valid_reg && (row_new != row_c || corr_c || (|uncorr_c));
 
     nru_new = nru_c;
     if (touch && dec_nru_touch) begin

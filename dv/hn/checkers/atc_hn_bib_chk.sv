@@ -27,8 +27,8 @@ module atc_hn_bib_chk #(
     input logic        idle,
     // Internal
     input logic [15:0] valid_reg,
-    input logic [ 1:0] state_reg [16],
-    input logic [38:0] laddr_reg [16]
+    input logic [ 1:0] state_reg     [16],
+    input logic [38:0] laddr_reg     [16]
 );
 
   localparam logic [1:0] ST_SNOOP = 2'd0;
@@ -42,9 +42,9 @@ module atc_hn_bib_chk #(
   logic [3:0] wr_done_idx;
 
   assign snp_done_bib = snp_done_valid && snp_done_id[6:4] == 3'b100;
-  assign wr_done_bib = wr_done_valid && wr_done_id[6:4] == 3'b100;
+  assign wr_done_bib  = wr_done_valid && wr_done_id[6:4] == 3'b100;
   assign snp_done_idx = snp_done_id[3:0];
-  assign wr_done_idx = wr_done_id[3:0];
+  assign wr_done_idx  = wr_done_id[3:0];
 
   // Reference results from the entries
   logic       match_any;
@@ -84,9 +84,15 @@ module atc_hn_bib_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) full == (&valid_reg));
 
   a_alloc_valid_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |=> valid_reg[$past(alloc_idx)] && state_reg[$past(alloc_idx)] == ST_SNOOP &&
-                      laddr_reg[$past(alloc_idx)] == $past(alloc_laddr));
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |=> valid_reg[$past(
+      alloc_idx
+  )] && state_reg[$past(
+      alloc_idx
+  )] == ST_SNOOP && laddr_reg[$past(
+      alloc_idx
+  )] == $past(
+      alloc_laddr
+  ));
 
   // Line match
   a_lines_distinct :
@@ -114,7 +120,10 @@ module atc_hn_bib_chk #(
       aw_valid |-> valid_reg[aw_idx] && state_reg[aw_idx] == ST_WRITE && aw_laddr == laddr_reg[aw_idx]);
 
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid && !aw_ready |=> aw_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid && !aw_ready |=> aw_valid && $stable(
+      aw_idx
+  ));
 
   // Free
   a_free_entry :
@@ -122,8 +131,7 @@ module atc_hn_bib_chk #(
       free_valid |-> valid_reg[free_idx] && state_reg[free_idx] == ST_DONE);
 
   a_free_clears :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid |=> !valid_reg[$past(free_idx)]);
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |=> !valid_reg[$past(free_idx)]);
 
   for (genvar g = 0; g < 16; g++) begin : g_entry
     int unsigned done_cycles;

@@ -3,50 +3,50 @@
 module atc_hn_pipe_chk #(
     parameter int SET_W = 10
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             init_done,
-    input logic             iss_valid,
-    input logic             iss_ready,
-    input logic [      5:0] iss_idx,
-    input logic [     15:0] busy_ways,
-    input logic             bq_hit,
-    input logic [      3:0] bq_idx,
-    input logic             bib_full,
-    input logic [      3:0] bib_alloc_idx,
-    input logic             bib_alloc_valid,
-    input logic [     38:0] bib_alloc_laddr,
-    input logic             s3_valid,
-    input logic [      5:0] s3_idx,
-    input logic [      1:0] s3_out,
-    input logic [      3:0] s3_bib_idx,
-    input logic [     15:0] s3_plan,
-    input logic             snp_req_valid,
-    input logic [      6:0] snp_req_id,
-    input logic [      1:0] snp_req_op,
-    input logic [     15:0] snp_req_targets,
-    input logic [     38:0] snp_req_laddr,
-    input logic             ecc_corr_valid,
-    input logic             err_valid,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     init_done,
+    input logic                     iss_valid,
+    input logic                     iss_ready,
+    input logic [              5:0] iss_idx,
+    input logic [             15:0] busy_ways,
+    input logic                     bq_hit,
+    input logic [              3:0] bq_idx,
+    input logic                     bib_full,
+    input logic [              3:0] bib_alloc_idx,
+    input logic                     bib_alloc_valid,
+    input logic [             38:0] bib_alloc_laddr,
+    input logic                     s3_valid,
+    input logic [              5:0] s3_idx,
+    input logic [              1:0] s3_out,
+    input logic [              3:0] s3_bib_idx,
+    input logic [             15:0] s3_plan,
+    input logic                     snp_req_valid,
+    input logic [              6:0] snp_req_id,
+    input logic [              1:0] snp_req_op,
+    input logic [             15:0] snp_req_targets,
+    input logic [             38:0] snp_req_laddr,
+    input logic                     ecc_corr_valid,
+    input logic                     err_valid,
     // Internal
-    input logic             s2_valid_reg,
-    input logic [      2:0] s3_op_reg,
-    input logic [      4:0] s3_src_reg,
-    input logic [     38:0] s3_laddr_reg,
+    input logic                     s2_valid_reg,
+    input logic [              2:0] s3_op_reg,
+    input logic [              4:0] s3_src_reg,
+    input logic [             38:0] s3_laddr_reg,
     input logic [16*(57-SET_W)-1:0] row_c,
     input logic [16*(57-SET_W)-1:0] row_new,
-    input logic [     15:0] nru_c,
-    input logic [     15:0] nru_new,
-    input logic [     15:0] hit_c,
-    input logic [     15:0] busy_c,
-    input logic [     15:0] uncorr_c,
-    input logic             filt_wr_en,
-    input logic [SET_W-1:0] filt_wr_addr,
-    input logic             nru_wr_en,
-    input logic [     15:0] nru_wr_data,
-    input logic             touch,
-    input logic             dec_alloc,
-    input logic [      3:0] way
+    input logic [             15:0] nru_c,
+    input logic [             15:0] nru_new,
+    input logic [             15:0] hit_c,
+    input logic [             15:0] busy_c,
+    input logic [             15:0] uncorr_c,
+    input logic                     filt_wr_en,
+    input logic [        SET_W-1:0] filt_wr_addr,
+    input logic                     nru_wr_en,
+    input logic [             15:0] nru_wr_data,
+    input logic                     touch,
+    input logic                     dec_alloc,
+    input logic [              3:0] way
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -150,9 +150,13 @@ module atc_hn_pipe_chk #(
 
   // Every issue reaches S3 three cycles later
   a_issue_to_s3 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n, ISSUE_TO_S3) |-> s3_valid == $past(iss_valid && iss_ready, ISSUE_TO_S3) &&
-                                   (!s3_valid || s3_idx == $past(iss_idx, ISSUE_TO_S3)));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, ISSUE_TO_S3
+  ) |-> s3_valid == $past(
+      iss_valid && iss_ready, ISSUE_TO_S3
+  ) && (!s3_valid || s3_idx == $past(
+      iss_idx, ISSUE_TO_S3
+  )));
 
   // Error requests never reach the pipeline
   a_no_error_request :
@@ -194,8 +198,11 @@ module atc_hn_pipe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) bib_alloc_valid |-> valid_c[way] && !busy_c[way]);
 
   a_busy_from_tracker :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s3_valid |-> (busy_c & $past(busy_ways)) == $past(busy_ways));
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> (busy_c & $past(
+      busy_ways
+  )) == $past(
+      busy_ways
+  ));
 
   a_park_set_all_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -260,8 +267,9 @@ module atc_hn_pipe_chk #(
   ));
 
   a_known_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s3_valid |-> !$isunknown({s3_out, s3_plan, snp_req_id, snp_req_targets}));
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> !$isunknown(
+      {s3_out, s3_plan, snp_req_id, snp_req_targets}
+  ));
 
 endmodule
 

@@ -84,7 +84,7 @@ module tb_hn_decide;
   int checks = 0;
 
   // Cells: request x state x caching x requester in P x P-r empty
-  int cell_count[7][4][2][2][2];
+  int cell_count [7][4][2][2][2];
 
   // Snoop to a set of nodes; nothing when the set is empty
   function automatic void snoop_to(ref expect_t e, input bit [1:0] kind, input bit [15:0] nodes,
@@ -106,8 +106,7 @@ module tb_hn_decide;
 
   // The table row by row. r is the requester's own bit (none for a
   // non-caching node), p the presence vector the filter holds.
-  function automatic expect_t table_entry(int request, state_e state, bit [15:0] r,
-                                          bit [15:0] p);
+  function automatic expect_t table_entry(int request, state_e state, bit [15:0] r, bit [15:0] p);
     expect_t e = '{default: 0};
     bit r_in_p = (p & r) != 0;
     bit [15:0] p_minus_r = p & ~r;
@@ -149,8 +148,8 @@ module tb_hn_decide;
       end
 
       1, 2: begin  // ReadUnique, Upgrade
-        e.ack = 1;
-        e.nru = 1;
+        e.ack   = 1;
+        e.nru   = 1;
         e.grant = GRANT_E;
         e.alloc = state == MISS;
         leave(e, 1, 1, r);
@@ -179,7 +178,7 @@ module tb_hn_decide;
 
       3: begin  // ReadOnce
         e.cmp_op = CMP_COMPDATA;
-        e.grant = GRANT_I;
+        e.grant  = GRANT_I;
         if (state == UNIQUE_OTHER) begin
           snoop_to(e, SNP_ONCE, p, 1);
           e.rd = RD_NODATA;
@@ -204,9 +203,9 @@ module tb_hn_decide;
 
       5, 6: begin  // WriteBack, Evict
         e.cmp_op = CMP_COMP;
-        e.grant = GRANT_I;
+        e.grant  = GRANT_I;
         case (state)
-          SHARED: if (r_in_p) leave(e, p_minus_r != 0, 0, p_minus_r);
+          SHARED:  if (r_in_p) leave(e, p_minus_r != 0, 0, p_minus_r);
           UNIQUE_SELF: begin
             leave(e, 0, 0, 0);
             if (request == 5) begin
@@ -230,7 +229,7 @@ module tb_hn_decide;
     bit [15:0] p_seen = state == MISS ? 16'(0) : p;
 
     e = table_entry(request, state, r, p_seen);
-    cell_count[request][state][caching][(p_seen & r) != 0][(p_seen & ~r) == 0]++;
+    cell_count[request][state][caching][(p_seen&r)!=0][(p_seen&~r)==0]++;
 
     op = 3'(request);
     src = 5'(node);
@@ -251,13 +250,14 @@ module tb_hn_decide;
       errors++;
       if (errors <= 20) begin
         $display("FAIL: op %0d src %0d state %s presence %h", request, node, state.name(), p);
-        $display("  got  snoop %b/%0d/%h/%b rd %0d wr %0d cmp %b grant %0d mdirty %b afterb %b ack %b alloc %b nru %b keep %b %b/%h",
-                 snoop, snp_op, snp_targets, snp_unique, rd, wr, cmp_op, grant, m_if_dirty,
-                 cmp_after_b, ack, alloc, nru_touch, keep, new_unique, new_presence);
-        $display("  want snoop %b/%0d/%h/%b rd %0d wr %0d cmp %b grant %0d mdirty %b afterb %b ack %b alloc %b nru %b keep %b %b/%h",
-                 e.snoop, e.snp_op, e.targets, e.snp_unique, e.rd, e.wr, e.cmp_op, e.grant,
-                 e.m_if_dirty, e.cmp_after_b, e.ack, e.alloc, e.nru, e.valid_after,
-                 e.unique_after, e.presence_after);
+        $display(
+            "  got  snoop %b/%0d/%h/%b rd %0d wr %0d cmp %b grant %0d mdirty %b afterb %b ack %b alloc %b nru %b keep %b %b/%h",
+            snoop, snp_op, snp_targets, snp_unique, rd, wr, cmp_op, grant, m_if_dirty, cmp_after_b,
+            ack, alloc, nru_touch, keep, new_unique, new_presence);
+        $display(
+            "  want snoop %b/%0d/%h/%b rd %0d wr %0d cmp %b grant %0d mdirty %b afterb %b ack %b alloc %b nru %b keep %b %b/%h",
+            e.snoop, e.snp_op, e.targets, e.snp_unique, e.rd, e.wr, e.cmp_op, e.grant, e.m_if_dirty,
+            e.cmp_after_b, e.ack, e.alloc, e.nru, e.valid_after, e.unique_after, e.presence_after);
       end
     end
   endtask
@@ -293,7 +293,8 @@ module tb_hn_decide;
         for (int k = 0; k < 8; k++) check(request, node, MISS, 16'($urandom));
 
         // Unique: every owner, the requester itself included
-        for (int o = 0; o < 16; o++) check(request, node, (node == o) ? UNIQUE_SELF : UNIQUE_OTHER, 16'(1) << o);
+        for (int o = 0; o < 16; o++)
+        check(request, node, (node == o) ? UNIQUE_SELF : UNIQUE_OTHER, 16'(1) << o);
 
         // Shared: every presence vector for a few nodes, a sample for the rest
         if (node inside {exhaustive_nodes}) begin
@@ -307,7 +308,8 @@ module tb_hn_decide;
           end
           if (node < 16) begin
             check(request, node, SHARED, (16'($urandom) | (16'(1) << node)));
-            check(request, node, SHARED, (16'($urandom) & ~(16'(1) << node)) | 16'(1) << ((node + 1) % 16));
+            check(request, node, SHARED,
+                  (16'($urandom) & ~(16'(1) << node)) | 16'(1) << ((node + 1) % 16));
           end
         end
       end
@@ -319,10 +321,13 @@ module tb_hn_decide;
         for (int c = 0; c < 2; c++) begin
           for (int ri = 0; ri < 2; ri++) begin
             for (int pe = 0; pe < 2; pe++) begin
-              if (reachable(request, state_e'(s), c[0], ri[0], pe[0]) && cell_count[request][s][c][ri][pe] == 0) begin
+              if (reachable(
+                      request, state_e'(s), c[0], ri[0], pe[0]
+                  ) && cell_count[request][s][c][ri][pe] == 0) begin
                 missing++;
-                $display("FAIL: cell op %0d state %0d caching %0d r_in_P %0d P-r_empty %0d not reached",
-                         request, s, c, ri, pe);
+                $display(
+                    "FAIL: cell op %0d state %0d caching %0d r_in_P %0d P-r_empty %0d not reached",
+                    request, s, c, ri, pe);
               end
             end
           end

@@ -107,11 +107,11 @@ module tb_hn_pipe #(
   lookup_t st1, st2, st3, next_issue;
 
   // Reference filter
-  bit         f_valid [SETS][16];
-  bit         f_unique[SETS][16];
-  bit [ 15:0] f_pres  [SETS][16];
-  bit [TAG_W-1:0] f_tag[SETS][16];
-  bit [ 15:0] f_nru   [SETS];
+  bit             f_valid [SETS] [16];
+  bit             f_unique[SETS] [16];
+  bit [     15:0] f_pres  [SETS] [16];
+  bit [TAG_W-1:0] f_tag   [SETS] [16];
+  bit [     15:0] f_nru   [SETS];
 
   // Tracker and BIB models. The _q copies are what the design sees, so it
   // reads state of the last clock edge.
@@ -258,7 +258,7 @@ module tb_hn_pipe #(
     for (int w = 0; w < 16; w++) begin
       if (f_valid[set][w] && f_tag[set][w] == tag) begin
         hit = 1;
-        hw = w;
+        hw  = w;
       end
     end
     p = hit ? f_pres[set][hw] : 16'(0);
@@ -274,7 +274,7 @@ module tb_hn_pipe #(
       eligible = 0;
       for (int w = 0; w < 16; w++) begin
         free_ways[w] = !busy[w];
-        eligible[w] = f_valid[set][w] && !busy[w] && !f_nru[set][w];
+        eligible[w]  = f_valid[set][w] && !busy[w] && !f_nru[set][w];
       end
       victim = -1;
       for (int w = 15; w >= 0; w--) if (!f_valid[set][w]) victim = w;
@@ -304,7 +304,7 @@ module tb_hn_pipe #(
               snp_unique = 1;
             end
             new_unique = 0;
-            new_pres = p | r;
+            new_pres   = p | r;
           end
         end
         REQ_READ_UNIQUE, REQ_UPGRADE: begin
@@ -343,7 +343,7 @@ module tb_hn_pipe #(
         end
       endcase
       if (snoop) begin
-        snp_id = {1'b0, l.idx};
+        snp_id   = {1'b0, l.idx};
         snp_line = l.laddr;
       end
 
@@ -377,33 +377,70 @@ module tb_hn_pipe #(
 
     // Compare
     if (s3_out !== out) begin
-      fail($sformatf("lookup %0d line %h op %0d src %0d: outcome %0d, expected %0d", l.idx, l.laddr,
-                     l.op, l.src, s3_out, out));
+      fail($sformatf(
+           "lookup %0d line %h op %0d src %0d: outcome %0d, expected %0d",
+           l.idx,
+           l.laddr,
+           l.op,
+           l.src,
+           s3_out,
+           out
+           ));
     end else if (out == OUT_PARK_BIB && s3_bib_idx !== bib_idx) begin
       fail($sformatf("lookup %0d: parked on BIB %0d, expected %0d", l.idx, s3_bib_idx, bib_idx));
     end
     if (out == OUT_ACTIVE) begin
-      if (s3_plan[PLAN_SNP] !== (snoop && !evict)) fail($sformatf("lookup %0d: plan snoop %b", l.idx, s3_plan[PLAN_SNP]));
+      if (s3_plan[PLAN_SNP] !== (snoop && !evict))
+        fail($sformatf("lookup %0d: plan snoop %b", l.idx, s3_plan[PLAN_SNP]));
       if (s3_plan[PLAN_WAY_VALID] !== way_valid || (way_valid && s3_plan[PLAN_WAY+:4] !== 4'(way))) begin
-        fail($sformatf("lookup %0d: plan way %b/%0d, expected %b/%0d", l.idx, s3_plan[PLAN_WAY_VALID],
-                       s3_plan[PLAN_WAY+:4], way_valid, way));
+        fail($sformatf(
+             "lookup %0d: plan way %b/%0d, expected %b/%0d",
+             l.idx,
+             s3_plan[PLAN_WAY_VALID],
+             s3_plan[PLAN_WAY+:4],
+             way_valid,
+             way
+             ));
       end
     end
     if (snp_req_valid !== snoop) begin
-      fail($sformatf("lookup %0d line %h op %0d: snoop %b, expected %b", l.idx, l.laddr, l.op,
-                     snp_req_valid, snoop));
+      fail($sformatf(
+           "lookup %0d line %h op %0d: snoop %b, expected %b",
+           l.idx,
+           l.laddr,
+           l.op,
+           snp_req_valid,
+           snoop
+           ));
     end else if (snoop && (snp_req_id !== snp_id || snp_req_op !== snp_op ||
                            snp_req_targets !== targets || snp_req_unique !== snp_unique ||
                            snp_req_laddr !== snp_line)) begin
-      fail($sformatf("lookup %0d: snoop %h/%0d/%h/%b/%h, expected %h/%0d/%h/%b/%h", l.idx,
-                     snp_req_id, snp_req_op, snp_req_targets, snp_req_unique, snp_req_laddr, snp_id,
-                     snp_op, targets, snp_unique, snp_line));
+      fail($sformatf(
+           "lookup %0d: snoop %h/%0d/%h/%b/%h, expected %h/%0d/%h/%b/%h",
+           l.idx,
+           snp_req_id,
+           snp_req_op,
+           snp_req_targets,
+           snp_req_unique,
+           snp_req_laddr,
+           snp_id,
+           snp_op,
+           targets,
+           snp_unique,
+           snp_line
+           ));
     end
     if (bib_alloc_valid !== evict) begin
       fail($sformatf("lookup %0d: BIB allocation %b, expected %b", l.idx, bib_alloc_valid, evict));
     end else if (evict && (bib_alloc_laddr !== victim_line || bib_alloc_cls !== l.cls)) begin
-      fail($sformatf("lookup %0d: BIB line %h class %0d, expected %h %0d", l.idx, bib_alloc_laddr,
-                     bib_alloc_cls, victim_line, l.cls));
+      fail($sformatf(
+           "lookup %0d: BIB line %h class %0d, expected %h %0d",
+           l.idx,
+           bib_alloc_laddr,
+           bib_alloc_cls,
+           victim_line,
+           l.cls
+           ));
     end
     if (err_valid !== 1'b0 || ecc_corr_valid !== 1'b0) fail("ECC event without an injected error");
 
@@ -450,7 +487,7 @@ module tb_hn_pipe #(
     // Mostly caching reads, so the filter fills
     if (l.src < 16 && $urandom_range(0, 99) < 50) l.op = REQ_READ_SHARED;
     l.laddr = {TAG_W'($urandom_range(1, POOL_TAGS)), SET_W'($urandom_range(0, hot_sets - 1))};
-    l.cls = 4'($urandom);
+    l.cls   = 4'($urandom);
     return l;
   endfunction
 
@@ -483,7 +520,8 @@ module tb_hn_pipe #(
     end else begin
       // S3 of the oldest lookup
       if (st3.valid) begin
-        if (s3_valid !== 1'b1 || s3_idx !== st3.idx) fail($sformatf("lookup %0d missing in S3", st3.idx));
+        if (s3_valid !== 1'b1 || s3_idx !== st3.idx)
+          fail($sformatf("lookup %0d missing in S3", st3.idx));
         else model_s3(st3);
         lookups++;
       end else begin
@@ -494,8 +532,9 @@ module tb_hn_pipe #(
 
       // S2 answers
       if (st2.valid) begin
-        if (busy_set !== st2.laddr[SET_W-1:0] || bq_laddr !== st2.laddr) fail("S2 asks for another line");
-        st2.busy = busy_ways;
+        if (busy_set !== st2.laddr[SET_W-1:0] || bq_laddr !== st2.laddr)
+          fail("S2 asks for another line");
+        st2.busy   = busy_ways;
         st2.bq_hit = bq_hit;
         st2.bq_idx = bq_idx;
       end
@@ -667,12 +706,21 @@ module tb_hn_pipe #(
 
     if (n_same_set == 0 || n_victim_park == 0 || n_bib_park == 0 || n_park_set == 0 ||
         n_park_full == 0 || n_evict == 0 || n_hit == 0) begin
-      fail($sformatf("case not reached: same set %0d, victim park %0d, BIB park %0d, set park %0d, full park %0d, evict %0d, hit %0d",
-                     n_same_set, n_victim_park, n_bib_park, n_park_set, n_park_full, n_evict, n_hit));
+      fail($sformatf(
+           "case not reached: same set %0d, victim park %0d, BIB park %0d, set park %0d, full park %0d, evict %0d, hit %0d",
+           n_same_set,
+           n_victim_park,
+           n_bib_park,
+           n_park_set,
+           n_park_full,
+           n_evict,
+           n_hit
+           ));
     end
     if (errors != 0 || lookups == 0) $fatal(1, "FAIL: %0d errors, seed %0d", errors, seed);
-    $display("PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks",
-             seed, lookups, n_same_set, n_victim_park, n_evict, n_park_set, n_park_full);
+    $display(
+        "PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks",
+        seed, lookups, n_same_set, n_victim_park, n_evict, n_park_set, n_park_full);
     $finish;
   end
 
