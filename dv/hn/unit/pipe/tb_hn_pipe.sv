@@ -1,4 +1,4 @@
-// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=2 --top-module tb_hn_pipe -Mdir build/hn_pipe_2 -o Vtb_hn_pipe rtl/atc_ram_1r1w.v rtl/atc_secded_enc.v rtl/atc_secded_dec.v rtl/atc_hn_decide.v rtl/atc_hn_pipe.v dv/hn/checkers/atc_hn_pipe_chk.sv dv/hn/unit/pipe/tb_hn_pipe.sv && build/hn_pipe_2/Vtb_hn_pipe +seed=1 +verilator+rand+reset+2
+// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=2 --top-module tb_hn_pipe -Mdir build/hn_pipe_2 -o Vtb_hn_pipe rtl/atc_ram_1r1w.v rtl/atc_secded_enc.v rtl/atc_secded_dec.v rtl/atc_hn_decide.v rtl/atc_hn_pipe.v rtl/atc_hn_bib.v dv/hn/checkers/atc_hn_pipe_chk.sv dv/hn/checkers/atc_hn_bib_chk.sv dv/hn/unit/pipe/tb_hn_pipe.sv && build/hn_pipe_2/Vtb_hn_pipe +seed=1 +verilator+rand+reset+2
 
 module tb_hn_pipe #(
     parameter SET_W = 2
@@ -90,6 +90,51 @@ module tb_hn_pipe #(
       .err_rec        (err_rec)
   );
 
+  // The BIB, driven by snoop and slice write models below
+  logic        snp_done_valid;
+  logic [ 6:0] snp_done_id;
+  logic        snp_done_data;
+  logic        snp_done_dirty;
+  logic        aw_valid;
+  logic        aw_ready;
+  logic [ 3:0] aw_idx;
+  logic [38:0] aw_laddr;
+  logic [ 3:0] aw_cls;
+  logic        wr_done_valid;
+  logic [ 6:0] wr_done_id;
+  logic        wr_done_err;
+  logic        free_valid;
+  logic [ 3:0] free_idx;
+  logic        bib_idle;
+
+  atc_hn_bib u_bib (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .q_laddr       (bq_laddr),
+      .q_hit         (bq_hit),
+      .q_idx         (bq_idx),
+      .full          (bib_full),
+      .alloc_idx     (bib_alloc_idx),
+      .alloc_valid   (bib_alloc_valid),
+      .alloc_laddr   (bib_alloc_laddr),
+      .alloc_cls     (bib_alloc_cls),
+      .snp_done_valid(snp_done_valid),
+      .snp_done_id   (snp_done_id),
+      .snp_done_data (snp_done_data),
+      .snp_done_dirty(snp_done_dirty),
+      .aw_valid      (aw_valid),
+      .aw_ready      (aw_ready),
+      .aw_idx        (aw_idx),
+      .aw_laddr      (aw_laddr),
+      .aw_cls        (aw_cls),
+      .wr_done_valid (wr_done_valid),
+      .wr_done_id    (wr_done_id),
+      .wr_done_err   (wr_done_err),
+      .free_valid    (free_valid),
+      .free_idx      (free_idx),
+      .idle          (bib_idle)
+  );
+
   // A lookup as the testbench sees it, with what the tracker and the BIB
   // answered while it was in S2
   typedef struct {
@@ -123,13 +168,29 @@ module tb_hn_pipe #(
     int        release_at;
   } active_t;
 
-  active_t act[64];
+  active_t act  [64];
   active_t act_q[64];
-  bit bib_v[16];
-  bit bib_v_q[16];
-  bit [38:0] bib_line[16];
-  bit [38:0] bib_line_q[16];
-  int bib_release_at[16];
+
+  // BIB entries: waiting for the snoop, for the write offer, for the B, done
+  typedef enum int {
+    B_SNOOP,
+    B_WRITE,
+    B_WAIT_B,
+    B_DONE
+  } bib_stage_e;
+
+  typedef struct {
+    bit         valid;
+    bit [38:0]  laddr;
+    bit [3:0]   cls;
+    bib_stage_e stage;
+    bit         dirty;
+    bit         snoop_sent;
+    int         event_at;
+    int         done_at;
+  } bib_entry_t;
+
+  bib_entry_t bib[16];
 
   // Last S3 result, for the lookup right behind it
   bit prev_valid;
@@ -157,6 +218,7 @@ module tb_hn_pipe #(
   int n_park_full = 0;
   int n_evict = 0;
   int n_hit = 0;
+  int n_bib_write = 0;
   int next_idx = 0;
 
   // Tracker and BIB answers from last-edge state
@@ -165,20 +227,6 @@ module tb_hn_pipe #(
     for (int i = 0; i < 64; i++) begin
       if (act_q[i].valid && act_q[i].way_valid && act_q[i].laddr[SET_W-1:0] == busy_set) begin
         busy_ways[act_q[i].way] = 1'b1;
-      end
-    end
-    bq_hit = 1'b0;
-    bq_idx = '0;
-    bib_full = 1'b1;
-    bib_alloc_idx = '0;
-    for (int k = 15; k >= 0; k--) begin
-      if (bib_v_q[k] && bib_line_q[k] == bq_laddr) begin
-        bq_hit = 1'b1;
-        bq_idx = 4'(k);
-      end
-      if (!bib_v_q[k]) begin
-        bib_full = 1'b0;
-        bib_alloc_idx = 4'(k);
       end
     end
   end
@@ -205,7 +253,9 @@ module tb_hn_pipe #(
       end
     end
     for (int i = 0; i < 64; i++) act[i] = '{default: 0};
-    for (int k = 0; k < 16; k++) bib_v[k] = 0;
+    for (int k = 0; k < 16; k++) begin
+      bib[k] = '{0, '0, '0, B_SNOOP, 0, 0, 0, 0};
+    end
     st1 = '{default: 0};
     st2 = '{default: 0};
     st3 = '{default: 0};
@@ -219,7 +269,7 @@ module tb_hn_pipe #(
     int set = l.laddr[SET_W-1:0];
     bit [TAG_W-1:0] tag = l.laddr[38:SET_W];
     bit [15:0] busy = l.busy;
-    bit bib = l.bq_hit;
+    bit in_bib = l.bq_hit;
     bit [3:0] bib_idx = l.bq_idx;
     bit hit = 0;
     int hw = 0;
@@ -250,7 +300,7 @@ module tb_hn_pipe #(
     if (prev_valid && prev_way_valid && prev_set == set) busy[prev_way] = 1;
     if (prev_valid && prev_set == set) n_same_set++;
     if (prev_victim_valid && prev_victim_line == l.laddr) begin
-      bib = 1;
+      in_bib  = 1;
       bib_idx = prev_victim_idx;
       n_victim_park++;
     end
@@ -266,7 +316,7 @@ module tb_hn_pipe #(
 
     // Outcome
     out = OUT_ACTIVE;
-    if (bib) begin
+    if (in_bib) begin
       out = OUT_PARK_BIB;
     end else if (!hit && l.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
       alloc = 1;
@@ -449,9 +499,16 @@ module tb_hn_pipe #(
       act[l.idx] = '{1, l.laddr, way_valid, 4'(way), cycle + 1 + $urandom_range(0, active_hold)};
     end
     if (evict) begin
-      bib_v[alloc_idx] = 1;
-      bib_line[alloc_idx] = victim_line;
-      bib_release_at[alloc_idx] = cycle + 1 + $urandom_range(0, bib_hold);
+      bib[alloc_idx] = '{
+          1,
+          victim_line,
+          l.cls,
+          B_SNOOP,
+          $urandom_range(0, 1),
+          0,
+          cycle + 1 + $urandom_range(0, bib_hold),
+          0
+      };
     end
     prev_valid = 1;
     prev_set = SET_W'(set);
@@ -460,6 +517,113 @@ module tb_hn_pipe #(
     prev_victim_valid = evict;
     prev_victim_line = victim_line;
     prev_victim_idx = alloc_idx;
+  endtask
+
+  // The BIB against its entries as of the last clock edge
+  task automatic bib_check();
+    bit exp_hit = 0;
+    bit [3:0] exp_idx = 0;
+    bit exp_full = 1;
+    bit [3:0] exp_alloc = 0;
+    bit exp_idle = 1;
+    for (int k = 15; k >= 0; k--) begin
+      if (bib[k].valid && bib[k].laddr == bq_laddr) begin
+        exp_hit = 1;
+        exp_idx = 4'(k);
+      end
+      if (!bib[k].valid) begin
+        exp_full  = 0;
+        exp_alloc = 4'(k);
+      end else begin
+        exp_idle = 0;
+      end
+    end
+    if (bq_hit !== exp_hit || (exp_hit && bq_idx !== exp_idx)) begin
+      fail($sformatf("BIB match %b/%0d, expected %b/%0d", bq_hit, bq_idx, exp_hit, exp_idx));
+    end
+    if (bib_full !== exp_full || (!exp_full && bib_alloc_idx !== exp_alloc)) begin
+      fail($sformatf(
+           "BIB full %b free %0d, expected %b/%0d", bib_full, bib_alloc_idx, exp_full, exp_alloc));
+    end
+    if (bib_idle !== exp_idle) fail("BIB idle wrong");
+
+    // Write offer and free
+    if (aw_valid) begin
+      if (!bib[aw_idx].valid || bib[aw_idx].stage != B_WRITE || aw_laddr !== bib[aw_idx].laddr ||
+          aw_cls !== bib[aw_idx].cls) begin
+        fail($sformatf("BIB write offer of entry %0d", aw_idx));
+      end
+    end
+    for (int k = 0; k < 16; k++) begin
+      if (bib[k].valid && bib[k].stage == B_WRITE && !aw_valid) fail("BIB write not offered");
+      if (bib[k].valid && bib[k].stage == B_DONE && cycle - bib[k].done_at > 16) begin
+        fail($sformatf("BIB entry %0d not freed", k));
+      end
+    end
+    if (free_valid && (!bib[free_idx].valid || bib[free_idx].stage != B_DONE)) begin
+      fail($sformatf("BIB frees entry %0d early", free_idx));
+    end
+  endtask
+
+  // Snoop responses and slice writes of the BIB entries, and events of
+  // tracker slots, which the BIB must ignore
+  task automatic bib_events();
+    int pick;
+    if (free_valid) bib[free_idx].valid = 0;
+    if (snp_done_valid && snp_done_id >= 64) begin
+      bib[snp_done_id[3:0]].stage   = bib[snp_done_id[3:0]].dirty ? B_WRITE : B_DONE;
+      bib[snp_done_id[3:0]].done_at = cycle;
+    end
+    if (aw_valid && aw_ready) begin
+      n_bib_write++;
+      bib[aw_idx].stage = B_WAIT_B;
+      bib[aw_idx].event_at = cycle + 1 + $urandom_range(0, 20);
+    end
+    if (wr_done_valid && wr_done_id >= 64) begin
+      bib[wr_done_id[3:0]].stage   = B_DONE;
+      bib[wr_done_id[3:0]].done_at = cycle;
+    end
+
+    pick = -1;
+    for (int k = 0; k < 16; k++) begin
+      if (pick < 0 && bib[k].valid && bib[k].stage == B_SNOOP && !bib[k].snoop_sent &&
+          bib[k].event_at <= cycle) begin
+        pick = k;
+      end
+    end
+    snp_done_valid <= 1'b0;
+    snp_done_data  <= 1'b0;
+    snp_done_dirty <= 1'b0;
+    if (pick >= 0) begin
+      bib[pick].snoop_sent = 1;
+      snp_done_valid <= 1'b1;
+      snp_done_id <= HN_BIB_BASE + 7'(pick);
+      snp_done_data <= bib[pick].dirty || $urandom_range(0, 1);
+      snp_done_dirty <= bib[pick].dirty;
+    end else if ($urandom_range(0, 4) == 0) begin
+      snp_done_valid <= 1'b1;
+      snp_done_id <= 7'($urandom_range(0, 63));
+      snp_done_data <= 1'b1;
+      snp_done_dirty <= 1'b1;
+    end
+
+    pick = -1;
+    for (int k = 0; k < 16; k++) begin
+      if (pick < 0 && bib[k].valid && bib[k].stage == B_WAIT_B && bib[k].event_at <= cycle) begin
+        pick = k;
+        bib[k].event_at = 1 << 30;
+      end
+    end
+    wr_done_valid <= 1'b0;
+    wr_done_err   <= 1'($urandom_range(0, 1));
+    if (pick >= 0) begin
+      wr_done_valid <= 1'b1;
+      wr_done_id <= HN_BIB_BASE + 7'(pick);
+    end else if ($urandom_range(0, 4) == 0) begin
+      wr_done_valid <= 1'b1;
+      wr_done_id <= 7'($urandom_range(0, 63));
+    end
+    aw_ready <= $urandom_range(0, 99) < 60;
   endtask
 
   // A line with a lookup in flight or an active transaction is not issued
@@ -517,7 +681,12 @@ module tb_hn_pipe #(
     cycle <= cycle + 1;
     if (!rst_n) begin
       model_clear();
+      snp_done_valid <= 1'b0;
+      wr_done_valid <= 1'b0;
+      aw_ready <= 1'b0;
     end else begin
+      bib_check();
+
       // S3 of the oldest lookup
       if (st3.valid) begin
         if (s3_valid !== 1'b1 || s3_idx !== st3.idx)
@@ -550,9 +719,8 @@ module tb_hn_pipe #(
       for (int i = 0; i < 64; i++) begin
         if (act[i].valid && act[i].release_at <= cycle) act[i].valid = 0;
       end
-      for (int k = 0; k < 16; k++) begin
-        if (bib_v[k] && bib_release_at[k] <= cycle) bib_v[k] = 0;
-      end
+
+      bib_events();
 
       // Next issue, directed first
       if (!(iss_valid && !iss_ready)) begin
@@ -572,8 +740,6 @@ module tb_hn_pipe #(
     end
 
     act_q <= act;
-    bib_v_q <= bib_v;
-    bib_line_q <= bib_line;
     iss_valid <= rst_n && next_issue.valid;
     iss_idx <= next_issue.idx;
     iss_op <= next_issue.op;
@@ -705,22 +871,23 @@ module tb_hn_pipe #(
     run(3000);
 
     if (n_same_set == 0 || n_victim_park == 0 || n_bib_park == 0 || n_park_set == 0 ||
-        n_park_full == 0 || n_evict == 0 || n_hit == 0) begin
+        n_park_full == 0 || n_evict == 0 || n_hit == 0 || n_bib_write == 0) begin
       fail($sformatf(
-           "case not reached: same set %0d, victim park %0d, BIB park %0d, set park %0d, full park %0d, evict %0d, hit %0d",
+           "case not reached: same set %0d, victim park %0d, BIB park %0d, set park %0d, full park %0d, evict %0d, hit %0d, BIB write %0d",
            n_same_set,
            n_victim_park,
            n_bib_park,
            n_park_set,
            n_park_full,
            n_evict,
-           n_hit
+           n_hit,
+           n_bib_write
            ));
     end
     if (errors != 0 || lookups == 0) $fatal(1, "FAIL: %0d errors, seed %0d", errors, seed);
     $display(
-        "PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks",
-        seed, lookups, n_same_set, n_victim_park, n_evict, n_park_set, n_park_full);
+        "PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks, %0d BIB writes",
+        seed, lookups, n_same_set, n_victim_park, n_evict, n_park_set, n_park_full, n_bib_write);
     $finish;
   end
 
