@@ -198,6 +198,13 @@ module tb_hn_pipe #(
   bit prev_way_valid;
   bit [3:0] prev_way;
   bit prev_victim_valid;
+
+  // Error planted in a filter word, seen by the next lookup of its set
+  bit ecc_pending;
+  bit ecc_double;
+  int ecc_set;
+  int ecc_way;
+  int n_ecc = 0;
   bit [38:0] prev_victim_line;
   bit [3:0] prev_victim_idx;
 
@@ -262,6 +269,7 @@ module tb_hn_pipe #(
     next_issue = '{default: 0};
     prev_valid = 0;
     prev_victim_valid = 0;
+    ecc_pending = 0;
   endtask
 
   // One lookup in S3, from the rules of the filter alone
@@ -492,7 +500,24 @@ module tb_hn_pipe #(
            l.cls
            ));
     end
-    if (err_valid !== 1'b0 || ecc_corr_valid !== 1'b0) fail("ECC event without an injected error");
+    if (ecc_pending && set == ecc_set) begin
+      if (ecc_corr_valid !== !ecc_double || err_valid !== ecc_double) begin
+        fail($sformatf(
+             "lookup %0d: ECC events %b/%b, expected %b/%b",
+             l.idx,
+             ecc_corr_valid,
+             err_valid,
+             !ecc_double,
+             ecc_double
+             ));
+      end else if (ecc_double && err_rec !== {ERR_FILTER_UNCORR, 5'd0, 8'(ecc_way), 39'(set)}) begin
+        fail($sformatf("lookup %0d: error record %h", l.idx, err_rec));
+      end
+      ecc_pending = 0;
+      n_ecc++;
+    end else if (err_valid !== 1'b0 || ecc_corr_valid !== 1'b0) begin
+      fail("ECC event without a planted error");
+    end
 
     // What the tracker and the BIB keep from it
     if (out == OUT_ACTIVE) begin
@@ -788,6 +813,46 @@ module tb_hn_pipe #(
     drain();
   endtask
 
+  // One or two bits flipped in a word of an idle set. The next lookup of
+  // the set corrects or drops the way and writes the row back clean.
+  task automatic ecc_errors(int count);
+    lookup_t l;
+    int b0;
+    int b1;
+    for (int n = 0; n < count; n++) begin
+      drain();
+      ecc_set = $urandom_range(0, SETS - 1);
+      ecc_way = $urandom_range(0, 15);
+      ecc_double = n % 2;
+      b0 = $urandom_range(0, HN_CODE_W - 1);
+      b1 = (b0 + $urandom_range(1, HN_CODE_W - 1)) % HN_CODE_W;
+      #1;
+      u_dut.u_filter_ram.mem[ecc_set][ecc_way*HN_CODE_W+b0] ^= 1'b1;
+      if (ecc_double) begin
+        u_dut.u_filter_ram.mem[ecc_set][ecc_way*HN_CODE_W+b1] ^= 1'b1;
+        f_valid[ecc_set][ecc_way] = 0;
+        f_unique[ecc_set][ecc_way] = 0;
+        f_pres[ecc_set][ecc_way] = '0;
+        f_tag[ecc_set][ecc_way] = '0;
+      end
+      ecc_pending = 1;
+
+      // Two lookups of the set: the first sees the error, the second not
+      for (int k = 0; k < 2; k++) begin
+        do begin
+          l = random_lookup();
+          l.laddr[SET_W-1:0] = SET_W'(ecc_set);
+        end while (line_taken(
+            l.laddr
+        ));
+        l.valid = 1;
+        directed.push_back(l);
+        drain();
+      end
+      if (ecc_pending) fail("planted filter error not seen");
+    end
+  endtask
+
   // Evicting allocation followed at once by a lookup of its victim
   task automatic victim_back_to_back();
     lookup_t y;
@@ -851,6 +916,7 @@ module tb_hn_pipe #(
     run(3000);
 
     victim_back_to_back();
+    ecc_errors(40);
 
     // Every way busy and a full BIB
     active_hold = 400;
@@ -871,7 +937,7 @@ module tb_hn_pipe #(
     run(3000);
 
     if (n_same_set == 0 || n_victim_park == 0 || n_bib_park == 0 || n_park_set == 0 ||
-        n_park_full == 0 || n_evict == 0 || n_hit == 0 || n_bib_write == 0) begin
+        n_park_full == 0 || n_evict == 0 || n_hit == 0 || n_bib_write == 0 || n_ecc != 40) begin
       fail($sformatf(
            "case not reached: same set %0d, victim park %0d, BIB park %0d, set park %0d, full park %0d, evict %0d, hit %0d, BIB write %0d",
            n_same_set,
@@ -886,8 +952,9 @@ module tb_hn_pipe #(
     end
     if (errors != 0 || lookups == 0) $fatal(1, "FAIL: %0d errors, seed %0d", errors, seed);
     $display(
-        "PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks, %0d BIB writes",
-        seed, lookups, n_same_set, n_victim_park, n_evict, n_park_set, n_park_full, n_bib_write);
+        "PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks, %0d BIB writes, %0d planted ECC errors",
+        seed, lookups, n_same_set, n_victim_park, n_evict, n_park_set, n_park_full, n_bib_write,
+        n_ecc);
     $finish;
   end
 
