@@ -247,6 +247,7 @@ module atc_hn_pipe #(
   reg active;
   reg touch;
   reg [HN_WAY_W-1:0] way;
+  reg [ENTRY_W-1:0] way_entry;
   reg [ENTRY_W-1:0] new_entry;
   reg [ENTRIES_W-1:0] row_new;
   reg [HN_WAYS-1:0] nru_new;
@@ -465,13 +466,14 @@ module atc_hn_pipe #(
       new_entry[PRESENCE_LSB+:HN_CNODES] = dec_new_presence;
       new_entry[TAG_W-1:0] = s3_tag;
     end
-    row_new = row_c;
+    way_entry = row_c[way*ENTRY_W+:ENTRY_W];
+    row_new   = row_c;
     if (touch) begin
       row_new[way*ENTRY_W+:ENTRY_W] = new_entry;
     end
 
     // Writing back an uncorrectable row also clears its bad ways
-    row_wr  = s3_valid_reg && (row_new != row_c || corr_c || (|uncorr_c));
+    row_wr  = s3_valid_reg && ((touch && new_entry != way_entry) || corr_c || (|uncorr_c));
 
     nru_new = nru_c;
     if (touch && dec_nru_touch) begin
@@ -497,7 +499,7 @@ module atc_hn_pipe #(
       nru_wr_data = nru_new;
     end
 
-    init_set_next  = init_set_reg + 1'b1;
+    init_set_next  = init_done_reg ? init_set_reg : init_set_reg + 1'b1;
     init_done_next = init_done_reg || init_set_reg == LAST_SET;
   end
 
