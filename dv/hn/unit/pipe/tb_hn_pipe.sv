@@ -817,6 +817,7 @@ module tb_hn_pipe #(
   // the set corrects or drops the way and writes the row back clean.
   task automatic ecc_errors(int count);
     lookup_t l;
+    lookup_t first;
     int b0;
     int b1;
     for (int n = 0; n < count; n++) begin
@@ -837,18 +838,22 @@ module tb_hn_pipe #(
       end
       ecc_pending = 1;
 
-      // Two lookups of the set: the first sees the error, the second not
+      // Two lookups of the set: the first sees the error, the second not,
+      // also when it follows right behind the write-back
+      first = '{default: 0};
       for (int k = 0; k < 2; k++) begin
         do begin
           l = random_lookup();
           l.laddr[SET_W-1:0] = SET_W'(ecc_set);
         end while (line_taken(
             l.laddr
-        ));
+        ) || (k == 1 && l.laddr == first.laddr));
         l.valid = 1;
+        first   = l;
         directed.push_back(l);
-        drain();
+        if (n % 4 < 2) drain();
       end
+      drain();
       if (ecc_pending) fail("planted filter error not seen");
     end
   endtask
@@ -924,8 +929,8 @@ module tb_hn_pipe #(
     run(1500);
     hot_sets = SETS;
     active_hold = 4;
-    bib_hold = 400;
-    run(1500);
+    bib_hold = 1000;
+    run(2500);
 
     // Several sets, mid-traffic reset
     hot_sets = SETS;
