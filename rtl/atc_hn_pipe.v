@@ -163,12 +163,10 @@ module atc_hn_pipe #(
   reg [ENTRIES_W-1:0] fwd_row_next;
   reg [HN_WAYS-1:0] fwd_nru_reg;
   reg [HN_WAYS-1:0] fwd_nru_next;
-  reg fwd_way_valid_reg;
-  reg fwd_way_valid_next;
-  reg [HN_WAY_W-1:0] fwd_way_reg;
-  reg [HN_WAY_W-1:0] fwd_way_next;
-  reg fwd_keep_reg;
-  reg fwd_keep_next;
+  reg [HN_WAYS-1:0] fwd_patch_reg;
+  reg [HN_WAYS-1:0] fwd_patch_next;
+  reg [ENTRY_W-1:0] fwd_entry_reg;
+  reg [ENTRY_W-1:0] fwd_entry_next;
   reg prev_busy_valid_reg;
   reg prev_busy_valid_next;
   reg [HN_WAY_W-1:0] prev_busy_way_reg;
@@ -366,19 +364,24 @@ module atc_hn_pipe #(
   end
 
   // S3 corrected state
-  // The lookup ahead changed at most one way of a shared set (and wrote the
-  // row back clean), so only that way's hit is redone, from the line match
-  // made in S2.
+  // The lookup ahead changed at most one way of a shared set and wrote the
+  // rest back as we corrected it, so only that way is patched, and its hit
+  // comes from the line match made in S2. Patching one way keeps the wide
+  // row mux off the S3 path.
   assign s3_set = s3_laddr_reg[SET_W-1:0];
   assign s3_tag = s3_laddr_reg[HN_LADDR_W-1:SET_W];
 
   always @* begin
     same_row = s3_ahead_set_reg && fwd_valid_reg;
-    row_c = same_row ? fwd_row_reg : s3_row_reg;
     nru_c = (s3_ahead_set_reg && fwd_nru_valid_reg) ? fwd_nru_reg : s3_nru_reg;
-    hit_c = s3_hit_reg;
-    if (same_row && fwd_way_valid_reg) begin
-      hit_c[fwd_way_reg] = s3_ahead_line_reg && fwd_keep_reg;
+    for (w = 0; w < HN_WAYS; w = w + 1) begin
+      if (same_row && fwd_patch_reg[w]) begin
+        row_c[w*ENTRY_W+:ENTRY_W] = fwd_entry_reg;
+        hit_c[w] = s3_ahead_line_reg && fwd_entry_reg[VALID_BIT];
+      end else begin
+        row_c[w*ENTRY_W+:ENTRY_W] = s3_row_reg[w*ENTRY_W+:ENTRY_W];
+        hit_c[w] = s3_hit_reg[w];
+      end
     end
     busy_c = s3_busy_reg;
     if (s3_ahead_set_reg && prev_busy_valid_reg) begin
@@ -563,9 +566,9 @@ module atc_hn_pipe #(
     fwd_set_next = s3_set;
     fwd_row_next = row_new;
     fwd_nru_next = nru_new;
-    fwd_way_valid_next = touch;
-    fwd_way_next = way;
-    fwd_keep_next = dec_keep;
+    fwd_patch_next = {HN_WAYS{1'b0}};
+    fwd_patch_next[way] = touch;
+    fwd_entry_next = new_entry;
     prev_busy_valid_next = touch && dec_keep;
     prev_busy_way_next = way;
     prev_victim_valid_next = bib_alloc_valid;
@@ -584,7 +587,7 @@ module atc_hn_pipe #(
       s3_ahead_line_reg <= 1'b0;
       fwd_valid_reg <= 1'b0;
       fwd_nru_valid_reg <= 1'b0;
-      fwd_way_valid_reg <= 1'b0;
+      fwd_patch_reg <= {HN_WAYS{1'b0}};
       prev_busy_valid_reg <= 1'b0;
       prev_victim_valid_reg <= 1'b0;
     end else begin
@@ -597,7 +600,7 @@ module atc_hn_pipe #(
       s3_ahead_line_reg <= s3_ahead_line_next;
       fwd_valid_reg <= fwd_valid_next;
       fwd_nru_valid_reg <= fwd_nru_valid_next;
-      fwd_way_valid_reg <= fwd_way_valid_next;
+      fwd_patch_reg <= fwd_patch_next;
       prev_busy_valid_reg <= prev_busy_valid_next;
       prev_victim_valid_reg <= prev_victim_valid_next;
     end
@@ -631,8 +634,7 @@ module atc_hn_pipe #(
     fwd_set_reg <= fwd_set_next;
     fwd_row_reg <= fwd_row_next;
     fwd_nru_reg <= fwd_nru_next;
-    fwd_way_reg <= fwd_way_next;
-    fwd_keep_reg <= fwd_keep_next;
+    fwd_entry_reg <= fwd_entry_next;
     prev_busy_way_reg <= prev_busy_way_next;
     prev_victim_laddr_reg <= prev_victim_laddr_next;
     prev_victim_idx_reg <= prev_victim_idx_next;
