@@ -140,7 +140,8 @@ module atc_hn_memif_chk (
   assign ar_new = m_axi_arvalid && !ar_seen;
   assign aw_new = m_axi_awvalid && !aw_seen;
 
-  // Room: some slot waits whose class has room
+  // Room: some slot waits whose class has room. A request is presented the
+  // cycle after it is chosen, so the one on the port no longer waits.
   logic rd_room_waiting;
   logic wr_room_waiting;
 
@@ -148,8 +149,14 @@ module atc_hn_memif_chk (
     rd_room_waiting = 1'b0;
     wr_room_waiting = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (rd_state[s] == WAITING && m_axi_arroom[cls[s]]) rd_room_waiting = 1'b1;
-      if (wr_state[s] == WAITING && m_axi_awroom[cls[s]]) wr_room_waiting = 1'b1;
+      if (rd_state[s] == WAITING && m_axi_arroom[cls[s]] &&
+          !(m_axi_arvalid && int'(m_axi_arid) == s)) begin
+        rd_room_waiting = 1'b1;
+      end
+      if (wr_state[s] == WAITING && m_axi_awroom[cls[s]] &&
+          !(m_axi_awvalid && int'(m_axi_awid) == s)) begin
+        wr_room_waiting = 1'b1;
+      end
     end
   end
 
