@@ -99,6 +99,7 @@ module atc_hn_snoop (
   reg                        rsp_dirty_reg;
   reg     [   HN_LINE_W-1:0] rsp_data_reg;
   wire                       rsp_id_ok;
+  wire                       rsp_in_flight;
   wire    [   HN_CNODES-1:0] rsp_pending;
   wire    [   HN_CNODES-1:0] rsp_bit;
   wire    [   HN_CNODES-1:0] rsp_mask_next;
@@ -200,6 +201,7 @@ module atc_hn_snoop (
   // in a BIB slot, which takes every byte.
   assign rsp_id_ok = rsp_id_reg <= LAST_SLOT;
   assign rsp_pending = rsp_id_ok ? pending_reg[rsp_id_reg] : {HN_CNODES{1'b0}};
+  assign rsp_in_flight = rsp_pending != {HN_CNODES{1'b0}};
   assign rsp_bit = {{(HN_CNODES - 1) {1'b0}}, 1'b1} << rsp_src_reg;
   assign rsp_expected = |(rsp_pending & rsp_bit);
   assign rsp_counts = rsp_valid_reg && rsp_expected;
@@ -279,7 +281,8 @@ module atc_hn_snoop (
         {{(CNT_W - 1) {1'b0}}, rsp_done};
   end
 
-  // Done and errors, registered
+  // Done and errors, registered. An error record carries the line only for
+  // an ID with a snoop in flight, and zero otherwise.
   always @(posedge clk) begin
     if (!rst_n) begin
       done_valid_reg <= 1'b0;
@@ -300,7 +303,7 @@ module atc_hn_snoop (
       rsp_src_reg,
       1'b0,
       rsp_id_reg,
-      rsp_id_ok ? laddr_reg[rsp_id_reg] : {HN_LADDR_W{1'b0}}
+      rsp_in_flight ? laddr_reg[rsp_id_reg] : {HN_LADDR_W{1'b0}}
     };
   end
 

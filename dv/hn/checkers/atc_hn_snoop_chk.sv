@@ -71,7 +71,8 @@ module atc_hn_snoop_chk (
   logic [3:0] rsp_code;
   logic [38:0] rsp_laddr;
 
-  assign rsp_laddr = laddr[s_srsp_id];
+  // The line of an ID with a snoop in flight, zero otherwise
+  assign rsp_laddr = (int'(s_srsp_id) < SLOTS && pending[s_srsp_id] != '0) ? laddr[s_srsp_id] : '0;
 
   always_comb begin
     rsp_ok = int'(s_srsp_id) < SLOTS && pending[s_srsp_id][s_srsp_src];
@@ -200,7 +201,7 @@ module atc_hn_snoop_chk (
 
   a_err_laddr :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_fire && rsp_code != 4'd0 && int'(s_srsp_id) < SLOTS |-> ##2 err_rec[38:0] == $past(
+      rsp_fire && rsp_code != 4'd0 |-> ##2 err_rec[38:0] == $past(
       rsp_laddr, 2
   ));
 
