@@ -237,7 +237,9 @@ module tb_hn_snoop;
         logic [15:0] t;
         t = 16'($urandom);
         unique_bit[id] = $urandom_range(0, 1);
-        if (unique_bit[id]) t = 16'd1 << $urandom_range(0, 15);
+        // A unique snoop normally has one target. Some get several, so that a
+        // second dirty response can happen.
+        if (unique_bit[id] && $urandom_range(0, 3) != 0) t = 16'd1 << $urandom_range(0, 15);
         if (t == '0) t = 16'h0001;
         targets[id] = t;
         laddr[id] = {$urandom, 7'($urandom)};
