@@ -165,6 +165,7 @@ module atc_hn_memif (
   reg     [    HN_SLOTS-1:0] wr_wait_reg;
   reg     [    HN_SLOTS-1:0] wr_out_reg;
   reg                        ready_reg;
+  wire                       take_en;
 
   // Requests of this cycle
   wire                       ar_fire;
@@ -246,13 +247,15 @@ module atc_hn_memif (
   reg     [HN_ERR_REC_W-1:0] err_rec_reg;
   integer                    slot;
 
-  // Requests are always taken: a slot has at most one read and one write
-  assign ar_ready = ready_reg;
-  assign trk_aw_ready = ready_reg;
-  assign bib_aw_ready = ready_reg;
-  assign ar_fire = ar_valid && ready_reg;
-  assign trk_aw_fire = trk_aw_valid && ready_reg;
-  assign bib_aw_fire = bib_aw_valid && ready_reg;
+  // Requests are always taken out of reset, because a slot has at most one
+  // read and one write
+  assign take_en = ready_reg && rst_n;
+  assign ar_ready = take_en;
+  assign trk_aw_ready = take_en;
+  assign bib_aw_ready = take_en;
+  assign ar_fire = ar_valid && take_en;
+  assign trk_aw_fire = trk_aw_valid && take_en;
+  assign bib_aw_fire = bib_aw_valid && take_en;
   assign ar_slot = {1'b0, ar_idx};
   assign trk_aw_slot = {1'b0, trk_aw_idx};
   assign bib_slot = HN_BIB_BASE | {{(HN_SID_W - HN_BIB_W) {1'b0}}, bib_aw_idx};
@@ -497,10 +500,10 @@ module atc_hn_memif (
   assign m_axi_wstrb = w_hold_valid_reg ? w_hold_strb_reg : dbuf_rd_strb;
 
   // R and B
-  assign m_axi_rready = ready_reg;
-  assign m_axi_bready = ready_reg;
-  assign r_fire = m_axi_rvalid && ready_reg;
-  assign b_fire = m_axi_bvalid && ready_reg;
+  assign m_axi_rready = take_en;
+  assign m_axi_bready = take_en;
+  assign r_fire = m_axi_rvalid && take_en;
+  assign b_fire = m_axi_bvalid && take_en;
   assign r_slot = m_axi_rid[HN_SID_W-1:0];
   assign b_slot = m_axi_bid[HN_SID_W-1:0];
   assign r_err = r_fire && m_axi_rresp[1];

@@ -354,8 +354,10 @@ module tb_hn_memif;
       end
     endcase
 
-    // R: one due read, in any order
-    if (!m_axi_rvalid || m_axi_rready) begin
+    // R: one due read, in any order. The slice is reset with us.
+    if (!rst_n) begin
+      m_axi_rvalid <= 1'b0;
+    end else if (!m_axi_rvalid || m_axi_rready) begin
       m_axi_rvalid <= 1'b0;
       for (int i = 0; i < reads_waiting.size(); i++) begin
         if (reads_waiting[i].due <= cycle && $urandom_range(0, 99) < b_percent) begin
@@ -374,7 +376,9 @@ module tb_hn_memif;
     end
 
     // B once both AW and W of the oldest write are in
-    if (!m_axi_bvalid || m_axi_bready) begin
+    if (!rst_n) begin
+      m_axi_bvalid <= 1'b0;
+    end else if (!m_axi_bvalid || m_axi_bready) begin
       m_axi_bvalid <= 1'b0;
       if (aw_accepted.size() > 0 && w_accepted > 0 && $urandom_range(0, 99) < b_percent) begin
         m_axi_bvalid <= 1'b1;
@@ -478,6 +482,39 @@ module tb_hn_memif;
     end
   end
 
+  // Reset in mid-traffic: nothing is taken while it is asserted, and every
+  // model forgets what was in flight, as the slice and the tracker do
+  task automatic reset_mid_traffic();
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    #1;
+    if (ar_ready || trk_aw_ready || bib_aw_ready || m_axi_rready || m_axi_bready)
+      fail("a request or response taken in the first cycle of reset");
+    repeat (4) begin
+      @(posedge clk);
+      #1;
+      if (ar_ready || trk_aw_ready || bib_aw_ready || m_axi_rready || m_axi_bready ||
+          m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || err_valid)
+        fail("port active in reset");
+    end
+    reads_waiting.delete();
+    aw_accepted.delete();
+    aw_order_q.delete();
+    w_accepted = 0;
+    aw_fires = 0;
+    w_fires = 0;
+    read_busy = '0;
+    write_busy = '0;
+    reads_asked = reads_done;
+    writes_asked = writes_done;
+    errors_logged = read_errors + write_errors;
+    w_checked = writes_done;
+    rst_n = 1'b1;
+    #1;
+    if (!idle) fail("not idle after reset");
+  endtask
+
   task automatic run(int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -548,6 +585,15 @@ module tb_hn_memif;
     for (int c = 8; c < 16; c++) held_ar += ar_per_class[c] + aw_per_class[c];
     if (held_ar < PHASE_CYCLES / 8) fail("classes with room held up");
     room_mask = '1;
+    drain();
+
+    // Reset with reads and writes in flight, then traffic at once
+    request_percent = 60;
+    ready_percent = 50;
+    order_mode = ORDER_FREE;
+    run(PHASE_CYCLES / 4);
+    reset_mid_traffic();
+    run(PHASE_CYCLES / 4);
     drain();
 
     // One write a cycle with a slice that never stalls
