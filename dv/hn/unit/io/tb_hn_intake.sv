@@ -217,6 +217,30 @@ module tb_hn_intake;
     free_percent = 95;
     repeat (CYCLES / 2) @(posedge clk);
 
+    // Reset with requests waiting: nothing is taken in reset or before the
+    // init sweep ends, and the buffer starts empty
+    free_percent = 10;
+    repeat (200) @(posedge clk);
+    #1 rst_n = 1'b0;
+    #1;
+    if (s_req_ready || s_req_room != '0) fail("request port open in the first cycle of reset");
+    repeat (3) begin
+      @(posedge clk);
+      #1;
+      if (s_req_ready || s_req_room != '0) fail("request port open in reset");
+    end
+    init_done = 1'b0;
+    taken.delete();
+    log_expect.delete();
+    logged = error_requests;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    if (alloc_valid) fail("allocation after reset without a request");
+    #1 init_done = 1'b1;
+    free_percent = 95;
+    repeat (2000) @(posedge clk);
+
     // With free entries and a request every cycle, one is taken a cycle
     free_percent  = 100;
     valid_percent = 100;
