@@ -269,6 +269,29 @@ module tb_hn_snoop;
     init_done = 1'b1;
 
     repeat (CYCLES) @(posedge clk);
+
+    // Reset with snoops queued and responses outstanding: nothing is taken
+    // in reset, and every ID is free afterwards
+    #1 rst_n = 1'b0;
+    #1;
+    if (s_srsp_ready) fail("response taken in the first cycle of reset");
+    repeat (3) begin
+      @(posedge clk);
+      #1;
+      if (s_srsp_ready || m_snp_valid || done_valid) fail("port active in reset");
+    end
+    init_done = 1'b0;
+    pending_rsp.delete();
+    presenting = 1'b0;
+    in_flight = '0;
+    errors_seen = errors_expected;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    #1;
+    if (!idle) fail("not idle after reset");
+    repeat (4) @(posedge clk);
+    #1 init_done = 1'b1;
+    repeat (CYCLES / 4) @(posedge clk);
     request_percent = 0;
     bogus_percent   = 0;
     ready_percent   = 100;
