@@ -237,6 +237,41 @@ module tb_hn_regs #(
     end
     background = 1'b0;
 
+    // Reset with errors logged and an access in its access phase: no
+    // PREADY in reset, reset values after it, and an access in the first
+    // cycle after it
+    pulse_errors(5'b00010);
+    expect_write(REG_IRQ_MASK, 32'h3, 1'b0, "IRQ_MASK before reset");
+    @(posedge clk);
+    #1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = REG_ERR_COUNT;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    #1;
+    if (pready || irq) fail("PREADY or irq in reset");
+    @(posedge clk);
+    #1;
+    penable = 1'b0;
+    paddr   = REG_ID;
+    rst_n   = 1'b1;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    @(posedge clk);
+    if (!pready || pslverr || prdata != 32'h4154_4E01) fail("read in the first cycle after reset");
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_read(REG_ERR_COUNT, 32'd0, "ERR_COUNT after reset");
+    expect_read(REG_ERR_INFO, 32'd0, "ERR_INFO after reset");
+    expect_read(REG_IRQ_MASK, 32'd0, "IRQ_MASK after reset");
+    expect_read(REG_IRQ_STATUS, 32'd0, "IRQ_STATUS after reset");
+
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     $display("PASS: directed register checks and %0d random accesses", RANDOM_ACCESSES);
     $finish;
