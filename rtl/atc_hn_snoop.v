@@ -99,6 +99,7 @@ module atc_hn_snoop (
   reg                        rsp_dirty_reg;
   reg     [   HN_LINE_W-1:0] rsp_data_reg;
   wire                       rsp_id_ok;
+  wire    [    HN_SID_W-1:0] rsp_slot;
   wire                       rsp_in_flight;
   wire    [   HN_CNODES-1:0] rsp_pending;
   wire    [   HN_CNODES-1:0] rsp_bit;
@@ -195,23 +196,26 @@ module atc_hn_snoop (
   end
 
   // Response checks
+  // IDs from outside may be past the last slot, so tables are read at a
+  // clamped slot and such a response never counts.
   // A dropped response leaves the mask alone. A dirty response that breaks
   // the rules still counts, but its line is discarded. Clean data after a
   // dirty line of the same snoop is not written, so the dirty line survives
   // in a BIB slot, which takes every byte.
   assign rsp_id_ok = rsp_id_reg <= LAST_SLOT;
-  assign rsp_pending = rsp_id_ok ? pending_reg[rsp_id_reg] : {HN_CNODES{1'b0}};
+  assign rsp_slot = rsp_id_ok ? rsp_id_reg : {HN_SID_W{1'b0}};
+  assign rsp_pending = rsp_id_ok ? pending_reg[rsp_slot] : {HN_CNODES{1'b0}};
   assign rsp_in_flight = rsp_pending != {HN_CNODES{1'b0}};
   assign rsp_bit = {{(HN_CNODES - 1) {1'b0}}, 1'b1} << rsp_src_reg;
   assign rsp_expected = |(rsp_pending & rsp_bit);
   assign rsp_counts = rsp_valid_reg && rsp_expected;
   assign rsp_mask_next = rsp_pending & ~rsp_bit;
-  assign rsp_dirty_shared = rsp_data_valid_reg && rsp_dirty_reg && !unique_reg[rsp_id_reg];
-  assign rsp_dirty_twice = rsp_data_valid_reg && rsp_dirty_reg && dirty_reg[rsp_id_reg];
+  assign rsp_dirty_shared = rsp_data_valid_reg && rsp_dirty_reg && !unique_reg[rsp_slot];
+  assign rsp_dirty_twice = rsp_data_valid_reg && rsp_dirty_reg && dirty_reg[rsp_slot];
   assign rsp_write = rsp_counts && rsp_data_valid_reg && !rsp_dirty_shared && !rsp_dirty_twice &&
-      (rsp_dirty_reg || !dirty_reg[rsp_id_reg]);
-  assign rsp_data_next = data_reg[rsp_id_reg] || rsp_write;
-  assign rsp_dirty_next = dirty_reg[rsp_id_reg] || (rsp_write && rsp_dirty_reg);
+      (rsp_dirty_reg || !dirty_reg[rsp_slot]);
+  assign rsp_data_next = data_reg[rsp_slot] || rsp_write;
+  assign rsp_dirty_next = dirty_reg[rsp_slot] || (rsp_write && rsp_dirty_reg);
   assign rsp_done = rsp_counts && (rsp_mask_next == {HN_CNODES{1'b0}});
 
   always @* begin
@@ -248,7 +252,7 @@ module atc_hn_snoop (
       end
     end else begin
       if (rsp_counts) begin
-        pending_reg[rsp_id_reg] <= rsp_mask_next;
+        pending_reg[rsp_slot] <= rsp_mask_next;
       end
       if (req_valid) begin
         pending_reg[req_id] <= req_targets;
@@ -264,8 +268,8 @@ module atc_hn_snoop (
       busy_count_reg <= {CNT_W{1'b0}};
     end else begin
       if (rsp_counts) begin
-        data_reg[rsp_id_reg]  <= rsp_data_next;
-        dirty_reg[rsp_id_reg] <= rsp_dirty_next;
+        data_reg[rsp_slot]  <= rsp_data_next;
+        dirty_reg[rsp_slot] <= rsp_dirty_next;
       end
       if (req_valid) begin
         unique_reg[req_id] <= req_unique;
@@ -303,7 +307,7 @@ module atc_hn_snoop (
       rsp_src_reg,
       1'b0,
       rsp_id_reg,
-      rsp_in_flight ? laddr_reg[rsp_id_reg] : {HN_LADDR_W{1'b0}}
+      rsp_in_flight ? laddr_reg[rsp_slot] : {HN_LADDR_W{1'b0}}
     };
   end
 
