@@ -236,6 +236,7 @@ module tb_hn_regs #(
       repeat ($urandom_range(0, 2)) @(posedge clk);
     end
     background = 1'b0;
+    pstrb = 4'hF;
 
     // Reset with errors logged and an access in its access phase: no
     // PREADY in reset, reset values after it, and an access in the first
