@@ -452,7 +452,8 @@ module atc_hn_memif (
     end
   end
 
-  assign dbuf_rd_en = w_read;
+  // No read in reset, when the queue state is not yet known
+  assign dbuf_rd_en = w_read && rst_n;
   assign dbuf_rd_idx = wq_empty ? aw_load_slot : wq_reg[wq_head_reg];
 
   // W stages, as in the completion unit: the fresh line sits on the data
