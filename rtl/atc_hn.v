@@ -598,7 +598,6 @@ module atc_hn #(
   ) u_regs (
       .clk             (clk),
       .rst_n           (rst_n),
-      .slice_id        (slice_id),
       .s_apb_psel      (s_apb_psel),
       .s_apb_penable   (s_apb_penable),
       .s_apb_pwrite    (s_apb_pwrite),

@@ -10,7 +10,6 @@ module atc_hn_regs #(
 ) (
     input wire       clk,
     input wire       rst_n,
-    input wire [2:0] slice_id,
 
     // APB4 completer
     input  wire        s_apb_psel,
@@ -156,11 +155,10 @@ module atc_hn_regs #(
       end
       ADDR_ERR_ADDR_LO:
       read_data = {
-        log_laddr[LO_LADDR_W-1:0], slice_id & {HN_SLICE_W{log_valid_reg}}, {HN_OFFSET_W{1'b0}}
+        log_laddr[LO_LADDR_W-1:0], {HN_SLICE_W{1'b0}}, {HN_OFFSET_W{1'b0}}
       };
       ADDR_ERR_ADDR_HI: begin
         read_data[HI_ADDR_W-1:0] = log_laddr[HN_LADDR_W-1:LO_LADDR_W];
-        read_data[VALID_BIT] = log_valid_reg;
       end
       ADDR_ECC_CORR: read_data = ecc_corr_reg;
       default: read_ok = 1'b0;

@@ -6,7 +6,6 @@ module atc_hn_regs_chk #(
 ) (
     input logic        clk,
     input logic        rst_n,
-    input logic [ 2:0] slice_id,
     input logic        s_apb_psel,
     input logic        s_apb_penable,
     input logic        s_apb_pwrite,
@@ -74,9 +73,9 @@ module atc_hn_regs_chk #(
       end
       12'h01C:
       expect_data = {log_valid, 7'd0, log_rec[46:39], 3'd0, log_rec[51:47], 4'd0, log_rec[55:52]};
-      12'h020: expect_data = {log_rec[22:0], log_valid ? slice_id : 3'd0, 6'd0};
+      12'h020: expect_data = {log_rec[22:0], 9'd0};
       12'h024: begin
-        expect_data = {log_valid, 15'd0, log_rec[38:23]};
+        expect_data = {16'd0, log_rec[38:23]};
         writable = 1'b1;
       end
       12'h040: begin

@@ -4,7 +4,6 @@ module tb_hn_regs #(
     parameter SET_W = 7
 );
 
-  localparam logic [2:0] SLICE = 3'd2;
   localparam int RANDOM_ACCESSES = 4000;
 
   // Register offsets
@@ -45,7 +44,6 @@ module tb_hn_regs #(
   ) u_regs (
       .clk             (clk),
       .rst_n           (rst_n),
-      .slice_id        (SLICE),
       .s_apb_psel      (psel),
       .s_apb_penable   (penable),
       .s_apb_pwrite    (pwrite),
@@ -184,8 +182,8 @@ module tb_hn_regs #(
     expect_read(REG_ERR_COUNT, 32'd5, "ERR_COUNT after five errors");
     expect_read(REG_ERR_INFO, {1'b1, 7'd0, first[46:39], 3'd0, first[51:47], 4'd0, first[55:52]},
                 "ERR_INFO of the first error");
-    expect_read(REG_ERR_ADDR_LO, {first[22:0], SLICE, 6'd0}, "ERR_ADDR_LO");
-    expect_read(REG_ERR_ADDR_HI, {1'b1, 15'd0, first[38:23]}, "ERR_ADDR_HI");
+    expect_read(REG_ERR_ADDR_LO, {first[22:0], 9'd0}, "ERR_ADDR_LO");
+    expect_read(REG_ERR_ADDR_HI, {16'd0, first[38:23]}, "ERR_ADDR_HI");
     expect_read(REG_IRQ_STATUS, 32'h1, "IRQ_STATUS.ERROR");
     if (irq) fail("irq while masked");
 
