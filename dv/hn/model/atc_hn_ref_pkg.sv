@@ -627,10 +627,11 @@ package atc_hn_ref_pkg;
       if (!error) begin
         case (t.op)
           READ_SHARED, READ_UNIQUE, UPGRADE: begin
-            if (t.op == UPGRADE && opcode == COMP && line.held[t.src] != STATE_S)
+            if (t.op == UPGRADE && opcode == COMP && line.held[t.src] == STATE_I)
               fail($sformatf("%s is dataless, but the node no longer holds the line", what));
             if (opcode == COMP_DATA) check_value(line, data, what);
-            grant_line(line, t.src, state, what);
+            grant_line(line, t.src, opcode == COMP && line.held[t.src] == STATE_M ? STATE_M : state,
+                       what);
           end
           READ_ONCE: check_once(line, t, data, what);
           WRITE_UNIQUE: begin

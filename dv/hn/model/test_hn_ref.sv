@@ -1,0 +1,734 @@
+// Self-test of the home node reference model
+module test_hn_ref;
+  import atc_hn_ref_pkg::*;
+
+  localparam int SLICE = 5;
+  localparam bit [63:0] ALL = '1;
+
+  atc_hn_ref model;
+  int failures = 0;
+  int checks = 0;
+  int set_w = 2;
+
+  task automatic check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $display("ERROR: %s", message);
+    end
+  endtask
+
+  function automatic bit contains(string text, string part);
+    for (int i = 0; i + part.len() <= text.len(); i++)
+      if (text.substr(i, i + part.len() - 1) == part) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit [47:0] line_addr(int tag, int set = 0);
+    return (48'(tag) << (set_w + 9)) | (48'(set) << 9) | (48'(SLICE) << 6);
+  endfunction
+
+  function automatic bit [511:0] value(int n);
+    bit [511:0] line;
+    for (int i = 0; i < 16; i++) line[i*32+:32] = 32'(n) * 32'h9e3779b9 + 32'(i);
+    return line;
+  endfunction
+
+  // Fresh model; negative cases run quiet and look for the message
+  task automatic start(bit exact = 1'b1, int width = 2);
+    set_w = width;
+    model = new(width);
+    model.set_exact(exact);
+  endtask
+
+  task automatic quiet();
+    model.set_verbose(1'b0);
+  endtask
+
+  task automatic clean(string what);
+    model.final_check();
+    check(model.error_count() == 0, $sformatf("%s: model flagged '%s'", what,
+                                              model.error_message(0)));
+  endtask
+
+  task automatic flagged(string what, string text);
+    bit seen = 1'b0;
+    for (int i = 0; i < model.error_count() && i < 64; i++)
+      if (contains(model.error_message(i), text)) seen = 1'b1;
+    check(seen, $sformatf("%s: no message with '%s' (first: '%s')", what, text,
+                          model.error_message(0)));
+  endtask
+
+  task automatic filter_is(bit [47:0] addr, bit valid, bit unique_line, bit [15:0] presence,
+                           string what);
+    check(model.filter_valid(addr) == valid &&
+          (!valid || (model.filter_unique(addr) == unique_line &&
+                      model.filter_presence(addr) == presence)),
+          $sformatf("%s: filter valid %0b unique %0b presence 0x%h, expected %0b %0b 0x%h", what,
+                    model.filter_valid(addr), model.filter_unique(addr),
+                    model.filter_presence(addr), valid, unique_line, presence));
+  endtask
+
+  // Flows that need no snoop
+  task automatic from_slice(int op, int node, int txn, bit [47:0] addr, int entry,
+                            bit [511:0] line, int state, int cls = 0);
+    model.request(op, node, txn, addr, cls, '0, '0, SLICE);
+    model.slice_ar(entry, addr, cls);
+    model.slice_r(entry, line, RESP_OKAY);
+    model.completion(node, txn, COMP_DATA, state, 1'b0, entry, line);
+    if (op != READ_ONCE) model.comp_ack(entry);
+  endtask
+
+  task automatic dataless(int op, int node, int txn, bit [47:0] addr, int entry, int cls = 0);
+    model.request(op, node, txn, addr, cls, '0, '0, SLICE);
+    model.completion(node, txn, COMP, STATE_I, 1'b0, entry, '0);
+  endtask
+
+  // Nodes 1 and 2 share the line, read from the slice
+  task automatic make_shared(bit [47:0] addr, bit [511:0] line);
+    from_slice(READ_SHARED, 1, 1, addr, 1, line, STATE_E);
+    model.request(READ_SHARED, 2, 1, addr, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, addr, 2);
+    model.snoop_response(1, 2, KEEPS_S, 1'b1, 1'b0, line);
+    model.completion(2, 1, COMP_DATA, STATE_S, 1'b0, 2, line);
+    model.comp_ack(2);
+  endtask
+
+  // Node 1 holds the line in M with the given value
+  task automatic make_modified(bit [47:0] addr, bit [511:0] old, bit [511:0] line);
+    from_slice(READ_UNIQUE, 1, 2, addr, 3, old, STATE_E);
+    model.node_store(1, addr, line);
+  endtask
+
+  // ReadShared
+  task automatic test_read_shared();
+    bit [47:0] a = line_addr(1);
+    bit [47:0] b = line_addr(2);
+    bit [47:0] c = line_addr(3);
+
+    start();
+    model.preload(a, value(1));
+    from_slice(READ_SHARED, 1, 1, a, 4, value(1), STATE_E);
+    filter_is(a, 1, 1, 16'h0002, "ReadShared miss");
+
+    model.node_drop(1, a);
+    from_slice(READ_SHARED, 1, 2, a, 4, value(1), STATE_E);
+    filter_is(a, 1, 1, 16'h0002, "ReadShared on its own unique entry");
+
+    // Clean owner: its data, no slice read
+    model.request(READ_SHARED, 2, 3, a, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, a, 9);
+    model.snoop_response(1, 9, KEEPS_S, 1'b1, 1'b0, value(1));
+    model.completion(2, 3, COMP_DATA, STATE_S, 1'b0, 9, value(1));
+    model.comp_ack(9);
+    filter_is(a, 1, 0, 16'h0006, "ReadShared from a clean owner");
+
+    from_slice(READ_SHARED, 3, 4, a, 9, value(1), STATE_S);
+    filter_is(a, 1, 0, 16'h000e, "ReadShared on a shared entry");
+
+    // Dirty owner: passed on as S and written to the slice
+    make_modified(b, value(2), value(3));
+    model.request(READ_SHARED, 2, 5, b, 7, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, b, 11);
+    model.snoop_response(1, 11, KEEPS_S, 1'b1, 1'b1, value(3));
+    model.completion(2, 5, COMP_DATA, STATE_S, 1'b0, 11, value(3));
+    model.slice_aw(11, b, 7);
+    model.slice_w(value(3), ALL);
+    model.comp_ack(11);
+    model.slice_b(11, RESP_OKAY);
+    filter_is(b, 1, 0, 16'h0006, "ReadShared from a dirty owner");
+    from_slice(READ_SHARED, 4, 6, b, 12, value(3), STATE_S);
+
+    // Owner dropped the line: slice read after the response
+    from_slice(READ_SHARED, 1, 7, c, 13, value(4), STATE_E);
+    model.node_drop(1, c);
+    model.request(READ_SHARED, 2, 8, c, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, c, 14);
+    model.snoop_response(1, 14, KEEPS_I, 1'b0, 1'b0, '0);
+    model.slice_ar(14, c, 0);
+    model.slice_r(14, value(4), RESP_OKAY);
+    model.completion(2, 8, COMP_DATA, STATE_S, 1'b0, 14, value(4));
+    model.comp_ack(14);
+    filter_is(c, 1, 0, 16'h0006, "ReadShared after the owner dropped the line");
+    clean("ReadShared cells");
+
+    // Wrong grant, early read, missing write
+    start();
+    quiet();
+    model.request(READ_SHARED, 1, 1, a, 0, '0, '0, SLICE);
+    model.slice_ar(4, a, 0);
+    model.slice_r(4, value(1), RESP_OKAY);
+    model.completion(1, 1, COMP_DATA, STATE_S, 1'b0, 4, value(1));
+    flagged("ReadShared miss granted S", "expected opcode 1 state E");
+
+    start();
+    make_modified(b, value(2), value(3));
+    quiet();
+    model.request(READ_SHARED, 2, 5, b, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, b, 11);
+    model.slice_ar(11, b, 0);
+    flagged("slice read before the owner answered", "before the snoop responses");
+
+    start();
+    make_modified(b, value(2), value(3));
+    quiet();
+    model.request(READ_SHARED, 2, 5, b, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, b, 11);
+    model.snoop_response(1, 11, KEEPS_S, 1'b1, 1'b1, value(3));
+    model.completion(2, 5, COMP_DATA, STATE_S, 1'b0, 11, value(3));
+    model.comp_ack(11);
+    model.final_check();
+    flagged("dirty data never written to the slice", "slice write");
+
+    start();
+    make_modified(b, value(2), value(3));
+    quiet();
+    model.request(READ_SHARED, 2, 5, b, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, b, 11);
+    model.snoop_response(1, 11, KEEPS_S, 1'b1, 1'b1, value(3));
+    model.completion(2, 5, COMP_DATA, STATE_S, 1'b0, 11, value(2));
+    flagged("stale data passed on", "data other than its snoop response's");
+  endtask
+
+  // ReadUnique
+  task automatic test_read_unique();
+    bit [47:0] a = line_addr(1);
+    bit [47:0] b = line_addr(2);
+
+    start();
+    from_slice(READ_UNIQUE, 3, 1, a, 5, value(1), STATE_E);
+    filter_is(a, 1, 1, 16'h0008, "ReadUnique miss");
+
+    model.node_drop(3, a);
+    from_slice(READ_UNIQUE, 3, 2, a, 5, value(1), STATE_E);
+    filter_is(a, 1, 1, 16'h0008, "ReadUnique on its own stale entry");
+
+    // Sharers: invalidate and read at once
+    make_shared(b, value(2));
+    model.request(READ_UNIQUE, 3, 3, b, 2, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0006, b, 20);
+    model.slice_ar(20, b, 2);
+    model.snoop_response(2, 20, KEEPS_I, 1'b0, 1'b0, '0);
+    model.slice_r(20, value(2), RESP_OKAY);
+    model.snoop_response(1, 20, KEEPS_I, 1'b0, 1'b0, '0);
+    model.completion(3, 3, COMP_DATA, STATE_E, 1'b0, 20, value(2));
+    model.comp_ack(20);
+    filter_is(b, 1, 1, 16'h0008, "ReadUnique on a shared entry");
+
+    // Dirty owner: passed on as M
+    model.node_store(3, b, value(5));
+    model.request(READ_UNIQUE, 4, 4, b, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0008, b, 21);
+    model.snoop_response(3, 21, KEEPS_I, 1'b1, 1'b1, value(5));
+    model.completion(4, 4, COMP_DATA, STATE_M, 1'b0, 21, value(5));
+    model.comp_ack(21);
+    filter_is(b, 1, 1, 16'h0010, "ReadUnique from a dirty owner");
+    clean("ReadUnique cells");
+    flagged_quiet_drop();
+
+    // Clean owner: slice read after the response
+    start();
+    from_slice(READ_UNIQUE, 4, 1, b, 5, value(2), STATE_E);
+    model.request(READ_UNIQUE, 5, 2, b, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0010, b, 22);
+    model.snoop_response(4, 22, KEEPS_I, 1'b0, 1'b0, '0);
+    model.slice_ar(22, b, 0);
+    model.slice_r(22, value(2), RESP_OKAY);
+    model.completion(5, 2, COMP_DATA, STATE_E, 1'b0, 22, value(2));
+    model.comp_ack(22);
+    filter_is(b, 1, 1, 16'h0020, "ReadUnique from a clean owner");
+    clean("ReadUnique from a clean owner");
+
+    // The requester is never snooped, and every sharer is
+    start();
+    make_shared(b, value(2));
+    quiet();
+    model.request(READ_UNIQUE, 1, 3, b, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0006, b, 20);
+    flagged("ReadUnique snoops its requester", "expected SnpInvalidate to 0x0004");
+
+    start();
+    make_shared(b, value(2));
+    quiet();
+    model.request(READ_UNIQUE, 3, 3, b, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, b, 20);
+    flagged("ReadUnique misses a sharer", "misses node 2");
+
+    // Completion before a held response
+    start();
+    make_shared(b, value(2));
+    quiet();
+    model.request(READ_UNIQUE, 3, 3, b, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0006, b, 20);
+    model.slice_ar(20, b, 0);
+    model.slice_r(20, value(2), RESP_OKAY);
+    model.snoop_response(1, 20, KEEPS_I, 1'b0, 1'b0, '0);
+    model.completion(3, 3, COMP_DATA, STATE_E, 1'b0, 20, value(2));
+    flagged("ReadUnique completes before every response", "before every snoop response");
+    flagged("unique grant while a sharer remains", "while node 2 may hold the line in S");
+  endtask
+
+  // A dirty line dropped silently is a requester fault
+  task automatic flagged_quiet_drop();
+    bit [47:0] d = line_addr(9);
+    start();
+    from_slice(READ_UNIQUE, 7, 40, d, 30, value(9), STATE_E);
+    model.node_store(7, d, value(10));
+    quiet();
+    model.node_drop(7, d);
+    check(model.error_count() == 1 && contains(model.last_error(), "drops dirty line"),
+          "silent drop of a dirty line not flagged");
+  endtask
+
+  // Upgrade
+  task automatic test_upgrade();
+    bit [47:0] a = line_addr(1);
+
+    start();
+    make_shared(a, value(1));
+    model.request(UPGRADE, 1, 3, a, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0004, a, 30);
+    model.snoop_response(2, 30, KEEPS_I, 1'b0, 1'b0, '0);
+    model.completion(1, 3, COMP, STATE_E, 1'b0, 30, '0);
+    model.comp_ack(30);
+    filter_is(a, 1, 1, 16'h0002, "Upgrade with another sharer");
+    model.node_store(1, a, value(2));
+
+    // Own unique entry: Comp at once
+    model.request(UPGRADE, 1, 4, a, 0, '0, '0, SLICE);
+    model.completion(1, 4, COMP, STATE_E, 1'b0, 31, '0);
+    model.comp_ack(31);
+    filter_is(a, 1, 1, 16'h0002, "Upgrade on its own unique entry");
+    clean("Upgrade, sharer and own entry");
+
+    // Sole sharer: no snoop
+    start();
+    make_shared(a, value(1));
+    dataless(EVICT, 2, 3, a, 5);
+    filter_is(a, 1, 0, 16'h0002, "Evict of one sharer");
+    model.request(UPGRADE, 1, 4, a, 0, '0, '0, SLICE);
+    model.completion(1, 4, COMP, STATE_E, 1'b0, 6, '0);
+    model.comp_ack(6);
+    filter_is(a, 1, 1, 16'h0002, "Upgrade by the sole sharer");
+    clean("Upgrade by the sole sharer");
+
+    // Miss and other owner: as ReadUnique
+    start();
+    from_slice(UPGRADE, 2, 1, a, 8, value(1), STATE_E);
+    filter_is(a, 1, 1, 16'h0004, "Upgrade miss");
+    model.node_store(2, a, value(3));
+    model.request(UPGRADE, 1, 2, a, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0004, a, 8);
+    model.snoop_response(2, 8, KEEPS_I, 1'b1, 1'b1, value(3));
+    model.completion(1, 2, COMP_DATA, STATE_M, 1'b0, 8, value(3));
+    model.comp_ack(8);
+    filter_is(a, 1, 1, 16'h0002, "Upgrade on another owner");
+    clean("Upgrade miss and other owner");
+
+    // Shared without the requester: as ReadUnique
+    start();
+    make_shared(a, value(1));
+    model.request(UPGRADE, 3, 3, a, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0006, a, 9);
+    model.slice_ar(9, a, 0);
+    model.snoop_response(1, 9, KEEPS_I, 1'b0, 1'b0, '0);
+    model.snoop_response(2, 9, KEEPS_I, 1'b0, 1'b0, '0);
+    model.slice_r(9, value(1), RESP_OKAY);
+    model.completion(3, 3, COMP_DATA, STATE_E, 1'b0, 9, value(1));
+    model.comp_ack(9);
+    filter_is(a, 1, 1, 16'h0008, "Upgrade from outside the sharers");
+    clean("Upgrade from outside the sharers");
+
+    // Comp before the sharer's response
+    start();
+    make_shared(a, value(1));
+    quiet();
+    model.request(UPGRADE, 1, 3, a, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0004, a, 30);
+    model.completion(1, 3, COMP, STATE_E, 1'b0, 30, '0);
+    flagged("Upgrade completes before the sharer answers", "before every snoop response");
+
+    start();
+    make_shared(a, value(1));
+    quiet();
+    model.request(UPGRADE, 1, 3, a, 0, '0, '0, SLICE);
+    model.completion(1, 3, COMP, STATE_E, 1'b0, 30, '0);
+    model.final_check();
+    flagged("Upgrade without its snoop", "waits for snoop");
+  endtask
+
+  // ReadOnce
+  task automatic test_read_once();
+    bit [47:0] a = line_addr(1);
+    bit [47:0] b = line_addr(2);
+
+    start();
+    from_slice(READ_ONCE, 20, 1, a, 3, value(1), STATE_I);
+    filter_is(a, 0, 0, '0, "ReadOnce miss");
+    make_shared(a, value(1));
+    from_slice(READ_ONCE, 21, 2, a, 3, value(1), STATE_I);
+    filter_is(a, 1, 0, 16'h0006, "ReadOnce on a shared entry");
+
+    // Dirty owner answers with data and keeps its line
+    make_modified(b, value(2), value(3));
+    model.request(READ_ONCE, 20, 3, b, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_ONCE, 16'h0002, b, 4);
+    model.snoop_response(1, 4, KEEPS_UNIQUE, 1'b1, 1'b1, value(3));
+    model.completion(20, 3, COMP_DATA, STATE_I, 1'b0, 4, value(3));
+    filter_is(b, 1, 1, 16'h0002, "ReadOnce from a dirty owner");
+    check(model.node_state(1, b) == STATE_M, "owner keeps M after SnpOnce");
+
+    // Owner without the line: slice read
+    model.node_store(1, b, value(4));
+    model.request(WRITE_BACK, 1, 4, b, 0, value(4), ALL, SLICE);
+    model.slice_aw(5, b, 0);
+    model.slice_w(value(4), ALL);
+    model.slice_b(5, RESP_OKAY);
+    model.completion(1, 4, COMP, STATE_I, 1'b0, 5, '0);
+    from_slice(READ_UNIQUE, 1, 5, b, 5, value(4), STATE_E);
+    model.node_drop(1, b);
+    model.request(READ_ONCE, 22, 6, b, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_ONCE, 16'h0002, b, 6);
+    model.snoop_response(1, 6, KEEPS_I, 1'b0, 1'b0, '0);
+    model.slice_ar(6, b, 0);
+    model.slice_r(6, value(4), RESP_OKAY);
+    model.completion(22, 6, COMP_DATA, STATE_I, 1'b0, 6, value(4));
+
+    // Own stale entry: slice read
+    from_slice(READ_UNIQUE, 3, 7, line_addr(3), 7, value(11), STATE_E);
+    model.node_drop(3, line_addr(3));
+    from_slice(READ_ONCE, 3, 8, line_addr(3), 7, value(11), STATE_I);
+    filter_is(line_addr(3), 1, 1, 16'h0008, "ReadOnce leaves the filter alone");
+    clean("ReadOnce cells");
+
+    // No CompAck, and data the line never had
+    start();
+    quiet();
+    from_slice(READ_ONCE, 20, 1, a, 3, value(1), STATE_I);
+    model.comp_ack(3);
+    flagged("CompAck after ReadOnce", "expects none");
+
+    start();
+    make_modified(b, value(2), value(3));
+    quiet();
+    model.request(READ_ONCE, 20, 3, b, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_ONCE, 16'h0002, b, 4);
+    model.snoop_response(1, 4, KEEPS_UNIQUE, 1'b1, 1'b1, value(2));
+    model.completion(20, 3, COMP_DATA, STATE_I, 1'b0, 4, value(2));
+    flagged("stale snoop data", "other than the latest store");
+    flagged("ReadOnce of a stale value", "never had since the request");
+
+    start();
+    make_shared(a, value(1));
+    quiet();
+    model.request(READ_ONCE, 20, 3, a, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_ONCE, 16'h0006, a, 4);
+    flagged("SnpOnce to sharers", "needs no snoop");
+  endtask
+
+  // WriteUnique
+  task automatic test_write_unique();
+    bit [47:0] a = line_addr(1);
+    bit [47:0] b = line_addr(2);
+    bit [63:0] strb = 64'h00ff_0000_f0f0_0001;
+    bit [511:0] merged;
+
+    start();
+    model.preload(a, value(1));
+    model.request(WRITE_UNIQUE, 20, 1, a, 6, value(2), strb, SLICE);
+    model.slice_aw(10, a, 6);
+    model.slice_w(value(2), strb);
+    model.slice_b(10, RESP_OKAY);
+    model.completion(20, 1, COMP, STATE_I, 1'b0, 10, '0);
+    filter_is(a, 0, 0, '0, "WriteUnique miss");
+    merged = merge_line(value(1), value(2), strb);
+    from_slice(READ_SHARED, 1, 2, a, 10, merged, STATE_E);
+
+    // Sharers: invalidate, then write with strobes
+    model.request(READ_SHARED, 2, 3, a, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, a, 11);
+    model.snoop_response(1, 11, KEEPS_S, 1'b1, 1'b0, merged);
+    model.completion(2, 3, COMP_DATA, STATE_S, 1'b0, 11, merged);
+    model.comp_ack(11);
+    model.node_drop(2, a);
+    model.request(WRITE_UNIQUE, 2, 4, a, 0, value(3), strb, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, a, 12);
+    model.snoop_response(1, 12, KEEPS_I, 1'b0, 1'b0, '0);
+    model.slice_aw(12, a, 0);
+    model.slice_w(value(3), strb);
+    model.slice_b(12, RESP_OKAY);
+    model.completion(2, 4, COMP, STATE_I, 1'b0, 12, '0);
+    filter_is(a, 0, 0, '0, "WriteUnique on a shared entry");
+
+    // Dirty owner: merged under the strobes, full-line write
+    make_modified(b, value(4), value(5));
+    model.request(WRITE_UNIQUE, 21, 5, b, 0, value(6), strb, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, b, 13);
+    model.snoop_response(1, 13, KEEPS_I, 1'b1, 1'b1, value(5));
+    model.slice_aw(13, b, 0);
+    model.slice_w(merge_line(value(5), value(6), strb), ALL);
+    model.slice_b(13, RESP_OKAY);
+    model.completion(21, 5, COMP, STATE_I, 1'b0, 13, '0);
+    filter_is(b, 0, 0, '0, "WriteUnique on a dirty owner");
+    from_slice(READ_SHARED, 3, 6, b, 13, merge_line(value(5), value(6), strb), STATE_E);
+
+    // Clean owner: strobes only
+    model.request(WRITE_UNIQUE, 21, 7, b, 0, value(7), strb, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0008, b, 14);
+    model.snoop_response(3, 14, KEEPS_I, 1'b0, 1'b0, '0);
+    model.slice_aw(14, b, 0);
+    model.slice_w(value(7), strb);
+    model.slice_b(14, RESP_OKAY);
+    model.completion(21, 7, COMP, STATE_I, 1'b0, 14, '0);
+
+    // Own stale entry: no snoop
+    from_slice(READ_SHARED, 3, 8, b, 14, merge_line(merge_line(value(5), value(6), strb),
+                                                    value(7), strb), STATE_E);
+    model.node_drop(3, b);
+    model.request(WRITE_UNIQUE, 3, 9, b, 0, value(8), strb, SLICE);
+    model.slice_aw(15, b, 0);
+    model.slice_w(value(8), strb);
+    model.slice_b(15, RESP_OKAY);
+    model.completion(3, 9, COMP, STATE_I, 1'b0, 15, '0);
+    filter_is(b, 0, 0, '0, "WriteUnique on its own stale entry");
+    clean("WriteUnique cells");
+
+    // Comp before B, write before the responses, request bytes lost in the merge
+    start();
+    quiet();
+    model.request(WRITE_UNIQUE, 20, 1, a, 0, value(2), strb, SLICE);
+    model.slice_aw(10, a, 0);
+    model.slice_w(value(2), strb);
+    model.completion(20, 1, COMP, STATE_I, 1'b0, 10, '0);
+    flagged("WriteUnique completes before B", "before the slice's B");
+
+    start();
+    make_shared(a, value(1));
+    quiet();
+    model.request(WRITE_UNIQUE, 20, 1, a, 0, value(2), strb, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0006, a, 10);
+    model.slice_aw(10, a, 0);
+    flagged("WriteUnique writes before the responses", "before the snoop responses");
+
+    start();
+    make_modified(b, value(4), value(5));
+    quiet();
+    model.request(WRITE_UNIQUE, 21, 5, b, 0, value(6), strb, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, b, 13);
+    model.snoop_response(1, 13, KEEPS_I, 1'b1, 1'b1, value(5));
+    model.slice_aw(13, b, 0);
+    model.slice_w(merge_line(value(6), value(5), strb), ALL);
+    flagged("merge with the owner's bytes winning", "wrong data");
+  endtask
+
+  // WriteBack and Evict
+  task automatic test_write_back_evict();
+    bit [47:0] a = line_addr(1);
+    bit [47:0] b = line_addr(2);
+
+    start();
+    make_modified(a, value(1), value(2));
+    model.request(WRITE_BACK, 1, 4, a, 3, value(2), ALL, SLICE);
+    model.slice_aw(2, a, 3);
+    model.slice_w(value(2), ALL);
+    model.slice_b(2, RESP_OKAY);
+    model.completion(1, 4, COMP, STATE_I, 1'b0, 2, '0);
+    filter_is(a, 0, 0, '0, "WriteBack of its own unique entry");
+    check(model.node_state(1, a) == STATE_I, "WriteBack leaves the node without the line");
+
+    dataless(WRITE_BACK, 1, 5, a, 2);
+    from_slice(READ_SHARED, 3, 6, a, 2, value(2), STATE_E);
+    dataless(WRITE_BACK, 1, 7, a, 2);
+    filter_is(a, 1, 1, 16'h0008, "WriteBack on another owner");
+
+    make_shared(b, value(3));
+    dataless(WRITE_BACK, 3, 8, b, 2);
+    filter_is(b, 1, 0, 16'h0006, "WriteBack from outside the sharers");
+    dataless(WRITE_BACK, 1, 9, b, 2);
+    filter_is(b, 1, 0, 16'h0004, "WriteBack from a sharer");
+
+    dataless(EVICT, 3, 10, b, 2);
+    filter_is(b, 1, 0, 16'h0004, "Evict from outside the sharers");
+    dataless(EVICT, 2, 11, b, 2);
+    filter_is(b, 0, 0, '0, "Evict of the last sharer");
+    dataless(EVICT, 2, 12, b, 2);
+    model.node_drop(3, a);
+    dataless(EVICT, 1, 13, a, 2);
+    filter_is(a, 1, 1, 16'h0008, "Evict on another owner");
+    dataless(EVICT, 3, 14, a, 2);
+    filter_is(a, 0, 0, '0, "Evict of its own unique entry");
+    clean("WriteBack and Evict cells");
+
+    start();
+    make_modified(a, value(1), value(2));
+    quiet();
+    model.request(WRITE_BACK, 1, 4, a, 3, value(2), ALL, SLICE);
+    model.completion(1, 4, COMP, STATE_I, 1'b0, 2, '0);
+    flagged("WriteBack that drops the data", "before the slice's B");
+
+    start();
+    quiet();
+    model.request(WRITE_BACK, 1, 4, a, 3, value(2), ALL, SLICE);
+    model.slice_aw(2, a, 3);
+    flagged("WriteBack on a miss writes the slice", "needs none");
+  endtask
+
+  // Allocation whose victim's holders answer without data
+  task automatic evict_clean(int node, int tag, bit [47:0] victim, bit [15:0] targets, int cls);
+    model.request(READ_SHARED, node, tag, line_addr(tag), cls, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, targets, victim, 70);
+    for (int holder = 0; holder < 16; holder++)
+      if (targets[holder]) model.snoop_response(holder, 70, KEEPS_I, 1'b0, 1'b0, '0);
+    model.slice_ar(6, line_addr(tag), cls);
+    model.slice_r(6, value(tag), RESP_OKAY);
+    model.completion(node, tag, COMP_DATA, STATE_E, 1'b0, 6, value(tag));
+    model.comp_ack(6);
+  endtask
+
+  // Victims and NRU, one set of 16 ways
+  task automatic test_victims();
+    bit [47:0] v;
+    bit [47:0] y;
+
+    start(1'b1, 1);
+    for (int tag = 0; tag < 16; tag++)
+      from_slice(READ_SHARED, 1, tag, line_addr(tag), tag, value(tag), STATE_E);
+    check(model.filter_way(line_addr(5)) == 5, "sixteenth way filled in order");
+    check(model.nru_row(0) == 16'h8000, $sformatf("NRU row 0x%h after filling the set, expected 0x8000",
+                                                  model.nru_row(0)));
+
+    // ReadOnce leaves NRU alone, a hit sets the way
+    model.request(READ_ONCE, 20, 16, line_addr(3), 0, '0, '0, SLICE);
+    model.snoop(SNOOP_ONCE, 16'h0002, line_addr(3), 1);
+    model.snoop_response(1, 1, KEEPS_UNIQUE, 1'b1, 1'b0, value(3));
+    model.completion(20, 16, COMP_DATA, STATE_I, 1'b0, 1, value(3));
+    check(model.nru_row(0) == 16'h8000, "ReadOnce changed NRU");
+    model.request(READ_SHARED, 2, 17, line_addr(3), 0, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, line_addr(3), 1);
+    model.snoop_response(1, 1, KEEPS_S, 1'b1, 1'b0, value(3));
+    model.completion(2, 17, COMP_DATA, STATE_S, 1'b0, 1, value(3));
+    model.comp_ack(1);
+    check(model.nru_row(0) == 16'h8008, $sformatf("NRU row 0x%h after a hit on way 3",
+                                                  model.nru_row(0)));
+
+    // Allocation evicts way 0, clean holder
+    y = line_addr(16);
+    model.request(READ_SHARED, 4, 18, y, 9, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, line_addr(0), 64);
+    model.slice_ar(2, y, 9);
+    model.slice_r(2, value(16), RESP_OKAY);
+    model.completion(4, 18, COMP_DATA, STATE_E, 1'b0, 2, value(16));
+    model.comp_ack(2);
+    model.snoop_response(1, 64, KEEPS_I, 1'b0, 1'b0, '0);
+    check(model.filter_way(y) == 0 && !model.filter_valid(line_addr(0)),
+          "first victim is way 0");
+    check(model.nru_row(0) == 16'h8009, "allocation sets its way's NRU bit");
+
+    // An invalid way is taken before any victim, and Evict leaves NRU alone
+    dataless(EVICT, 1, 19, line_addr(7), 3);
+    check(model.nru_row(0) == 16'h8009, "Evict changed NRU");
+    from_slice(READ_SHARED, 4, 20, line_addr(17), 3, value(17), STATE_E);
+    check(model.filter_way(line_addr(17)) == 7, "invalid way 7 taken first");
+
+    // Node 1 makes way 1 dirty
+    v = line_addr(1);
+    model.request(UPGRADE, 1, 21, v, 0, '0, '0, SLICE);
+    model.completion(1, 21, COMP, STATE_E, 1'b0, 4, '0);
+    model.comp_ack(4);
+    model.node_store(1, v, value(41));
+    check(model.nru_row(0) == 16'h808b, $sformatf("NRU row 0x%h", model.nru_row(0)));
+
+    // Lowest valid way with a clear NRU bit
+    model.request(READ_UNIQUE, 5, 22, line_addr(18), 12, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, line_addr(2), 79);
+    model.slice_ar(5, line_addr(18), 12);
+    model.slice_r(5, value(18), RESP_OKAY);
+    model.snoop_response(1, 79, KEEPS_I, 1'b0, 1'b0, '0);
+    model.completion(5, 22, COMP_DATA, STATE_E, 1'b0, 5, value(18));
+    model.comp_ack(5);
+    check(model.filter_way(line_addr(18)) == 2, "NRU-clear way 2 is the victim");
+
+    // Ways 4 to 14 but 7 go next, and setting way 14 leaves only its bit
+    for (int tag = 19; tag < 29; tag++) begin
+      int way = tag < 22 ? tag - 15 : tag - 14;
+      evict_clean(6, tag, line_addr(way), 16'h0002, 13);
+    end
+    check(model.nru_row(0) == 16'h4000, $sformatf("NRU row 0x%h after the wrap, expected 0x4000",
+                                                  model.nru_row(0)));
+    evict_clean(6, 29, y, 16'h0010, 13);
+    check(model.nru_row(0) == 16'h4001, $sformatf("NRU row 0x%h", model.nru_row(0)));
+
+    // Dirty victim: written back by the BIB in the evicting request's class
+    model.request(READ_SHARED, 6, 30, line_addr(30), 14, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, v, 66);
+    model.slice_ar(6, line_addr(30), 14);
+    model.slice_r(6, value(30), RESP_OKAY);
+    model.completion(6, 30, COMP_DATA, STATE_E, 1'b0, 6, value(30));
+    model.comp_ack(6);
+    model.snoop_response(1, 66, KEEPS_I, 1'b1, 1'b1, value(41));
+    model.slice_aw(66, v, 14);
+    model.slice_w(value(41), ALL);
+    model.slice_b(66, RESP_OKAY);
+    check(model.nru_row(0) == 16'h4003, $sformatf("NRU row 0x%h", model.nru_row(0)));
+
+    // The written-back line comes from the slice
+    model.request(READ_SHARED, 2, 31, v, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0020, line_addr(18), 67);
+    model.slice_ar(8, v, 0);
+    model.snoop_response(5, 67, KEEPS_I, 1'b0, 1'b0, '0);
+    model.slice_r(8, value(41), RESP_OKAY);
+    model.completion(2, 31, COMP_DATA, STATE_E, 1'b0, 8, value(41));
+    model.comp_ack(8);
+    clean("victims and NRU");
+
+    // Wrong victim, wrong class, stale memory
+    start(1'b1, 1);
+    for (int tag = 0; tag < 16; tag++)
+      from_slice(READ_SHARED, 1, tag, line_addr(tag), tag, value(tag), STATE_E);
+    quiet();
+    model.request(READ_SHARED, 4, 18, line_addr(16), 9, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, line_addr(15), 64);
+    flagged("victim with its NRU bit set", "expected victim line");
+
+    start(1'b1, 1);
+    for (int tag = 0; tag < 16; tag++)
+      from_slice(READ_SHARED, 1, tag, line_addr(tag), tag, value(tag), STATE_E);
+    model.request(READ_SHARED, 4, 18, line_addr(16), 9, '0, '0, SLICE);
+    model.slice_ar(2, line_addr(16), 9);
+    model.slice_r(2, value(16), RESP_OKAY);
+    model.completion(4, 18, COMP_DATA, STATE_E, 1'b0, 2, value(16));
+    model.comp_ack(2);
+    quiet();
+    model.final_check();
+    flagged("eviction without its back-invalidation", "back-invalidation of line");
+
+    start(1'b1, 1);
+    for (int tag = 0; tag < 16; tag++)
+      from_slice(READ_SHARED, 1, tag, line_addr(tag), tag, value(tag), STATE_E);
+    model.node_store(1, line_addr(0), value(41));
+    model.request(READ_SHARED, 4, 18, line_addr(16), 9, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, line_addr(0), 64);
+    model.snoop_response(1, 64, KEEPS_I, 1'b1, 1'b1, value(41));
+    quiet();
+    model.slice_aw(64, line_addr(0), 4);
+    flagged("BIB write in another class", "expected 9");
+    model.slice_w(value(41), ALL);
+    model.slice_b(64, RESP_OKAY);
+    model.slice_ar(2, line_addr(0), 9);
+    flagged("read of the line the BIB holds", "which has no request in flight");
+  endtask
+
+  initial begin
+    test_read_shared();
+    test_read_unique();
+    test_upgrade();
+    test_read_once();
+    test_write_unique();
+    test_write_back_evict();
+    test_victims();
+    if (failures == 0) $display("TEST test_hn_ref PASSED (%0d checks)", checks);
+    else $display("TEST test_hn_ref FAILED: %0d of %0d checks", failures, checks);
+    $finish;
+  end
+
+endmodule
