@@ -279,8 +279,9 @@ package atc_hn_ref_pkg;
       return index < messages.size() ? messages[index] : "";
     endfunction
 
-    // The next count snoop responses or CompAcks that no state expects are
-    // taken as dropped by the home node instead of flagged.
+    // The next count snoop responses or CompAcks that no state expects, or
+    // responses that do not fit the node's copy, are taken as logged by the
+    // home node instead of flagged.
     function void expect_dropped(int count);
       drops_allowed += count;
     endfunction
@@ -539,11 +540,14 @@ package atc_hn_ref_pkg;
         SNOOP_SHARED: if (kept == KEEPS_UNIQUE || (kept == KEEPS_S && held == STATE_I)) ok = 1'b0;
         default: if (kept == KEEPS_S || (kept == KEEPS_UNIQUE && held < STATE_E)) ok = 1'b0;
       endcase
-      if (!ok)
-        fail($sformatf("%s (kept %0d, data %0b, dirty %0b) does not fit a node in %s", what,
-                       kept, data_valid, dirty, state_name(held)));
-
-      if (data_valid) check_value(line, data, what);
+      if (!ok) begin
+        if (drops_allowed > 0) drops_allowed--;
+        else
+          fail($sformatf("%s (kept %0d, data %0b, dirty %0b) does not fit a node in %s", what,
+                         kept, data_valid, dirty, state_name(held)));
+      end else if (data_valid) begin
+        check_value(line, data, what);
+      end
       if (kept == KEEPS_I) line.held[src] = STATE_I;
       else if (kept == KEEPS_S) line.held[src] = STATE_S;
     endfunction

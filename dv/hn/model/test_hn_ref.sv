@@ -718,6 +718,425 @@ module test_hn_ref;
     flagged("read of the line the BIB holds", "which has no request in flight");
   endtask
 
+
+  // Refused requests get an error completion and touch nothing
+  task automatic test_refused();
+    bit [47:0] a = line_addr(1);
+    bit [47:0] other_slice = {a[47:9], 3'(SLICE ^ 1), 6'd0};
+
+    start();
+    model.request(READ_SHARED, 1, 1, other_slice, 0, '0, '0, SLICE);
+    model.completion(1, 1, COMP_DATA, STATE_I, 1'b1, 0, '0);
+    model.request(WRITE_UNIQUE, 20, 2, other_slice, 0, value(1), ALL, SLICE);
+    model.completion(20, 2, COMP, STATE_I, 1'b1, 0, '0);
+    foreach (refused_ops[i]) begin
+      int op = refused_ops[i];
+      model.request(op, 20, 3 + i, a, 0, value(1), ALL, SLICE);
+      model.completion(20, 3 + i, op == READ_SHARED || op == READ_UNIQUE ? COMP_DATA : COMP,
+                       STATE_I, 1'b1, 0, '0);
+    end
+    model.request(7, 1, 9, a, 0, '0, '0, SLICE);
+    model.completion(1, 9, COMP, STATE_I, 1'b1, 0, '0);
+    filter_is(a, 0, 0, '0, "refused requests");
+    from_slice(READ_SHARED, 1, 10, a, 1, value(1), STATE_E);
+    clean("refused requests");
+
+    start();
+    quiet();
+    model.request(READ_UNIQUE, 20, 1, a, 0, '0, '0, SLICE);
+    model.completion(20, 1, COMP_DATA, STATE_E, 1'b0, 0, value(1));
+    flagged("ReadUnique from a non-caching node served", "expected opcode 1 state I error 1");
+
+    start();
+    quiet();
+    model.request(7, 1, 1, a, 0, '0, '0, SLICE);
+    model.completion(1, 1, COMP, STATE_I, 1'b1, 0, '0);
+    model.comp_ack(0);
+    flagged("CompAck after an error completion", "expects none");
+
+    start();
+    quiet();
+    model.request(READ_SHARED, 1, 1, other_slice, 0, '0, '0, SLICE);
+    model.slice_ar(0, other_slice, 0);
+    flagged("request for another slice reads the slice", "not a line of slice");
+  endtask
+
+  int refused_ops[5] = '{READ_SHARED, READ_UNIQUE, UPGRADE, WRITE_BACK, EVICT};
+
+  // Slice R and B errors
+  task automatic test_slice_errors();
+    bit [47:0] a = line_addr(1);
+    bit [47:0] b = line_addr(2);
+
+    start();
+    model.request(READ_SHARED, 1, 1, a, 0, '0, '0, SLICE);
+    model.slice_ar(3, a, 0);
+    model.slice_r(3, '0, 2);
+    model.completion(1, 1, COMP_DATA, STATE_I, 1'b1, 3, '0);
+    filter_is(a, 1, 1, 16'h0002, "ReadShared with an R error keeps its entry");
+    model.request(READ_SHARED, 2, 2, a, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, a, 3);
+    model.snoop_response(1, 3, KEEPS_I, 1'b0, 1'b0, '0);
+    model.slice_ar(3, a, 0);
+    model.slice_r(3, value(1), RESP_OKAY);
+    model.completion(2, 2, COMP_DATA, STATE_S, 1'b0, 3, value(1));
+    model.comp_ack(3);
+
+    model.request(WRITE_UNIQUE, 20, 3, b, 0, value(2), ALL, SLICE);
+    model.slice_aw(4, b, 0);
+    model.slice_w(value(2), ALL);
+    model.slice_b(4, 2);
+    model.completion(20, 3, COMP, STATE_I, 1'b1, 4, '0);
+
+    make_modified(b, value(3), value(4));
+    model.request(WRITE_BACK, 1, 4, b, 0, value(4), ALL, SLICE);
+    model.slice_aw(5, b, 0);
+    model.slice_w(value(4), ALL);
+    model.slice_b(5, 3);
+    model.completion(1, 4, COMP, STATE_I, 1'b1, 5, '0);
+
+    // A failed dirty-data write is only logged
+    make_modified(b, value(5), value(6));
+    model.request(READ_SHARED, 2, 5, b, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, b, 6);
+    model.snoop_response(1, 6, KEEPS_S, 1'b1, 1'b1, value(6));
+    model.completion(2, 5, COMP_DATA, STATE_S, 1'b0, 6, value(6));
+    model.comp_ack(6);
+    model.slice_aw(6, b, 0);
+    model.slice_w(value(6), ALL);
+    model.slice_b(6, 2);
+    clean("slice errors");
+
+    start();
+    quiet();
+    model.request(READ_SHARED, 1, 1, a, 0, '0, '0, SLICE);
+    model.slice_ar(3, a, 0);
+    model.slice_r(3, '0, 2);
+    model.completion(1, 1, COMP_DATA, STATE_E, 1'b0, 3, '0);
+    flagged("R error hidden", "expected opcode 1 state I error 1");
+
+    start();
+    quiet();
+    model.request(READ_SHARED, 1, 1, a, 0, '0, '0, SLICE);
+    model.slice_ar(3, a, 0);
+    model.slice_r(3, '0, 2);
+    model.completion(1, 1, COMP_DATA, STATE_I, 1'b1, 3, '0);
+    model.comp_ack(3);
+    flagged("CompAck after an R error", "expects none");
+
+    start();
+    quiet();
+    model.request(WRITE_UNIQUE, 20, 3, b, 0, value(2), ALL, SLICE);
+    model.slice_aw(4, b, 0);
+    model.slice_w(value(2), ALL);
+    model.slice_b(4, 2);
+    model.completion(20, 3, COMP, STATE_I, 1'b0, 4, '0);
+    flagged("B error hidden", "expected opcode 0 state I error 1");
+  endtask
+
+  // WriteBack meeting a snoop of its own line, any mode
+  task automatic test_write_back_races();
+    bit [47:0] x = line_addr(1);
+
+    // SnpShared: the WriteBack copy gives the dirty line and the WriteBack is dropped
+    start(1'b0);
+    make_modified(x, value(1), value(2));
+    model.request(READ_SHARED, 2, 10, x, 0, '0, '0, SLICE);
+    model.request(WRITE_BACK, 1, 11, x, 1, value(2), ALL, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, x, 20);
+    model.snoop_response(1, 20, KEEPS_I, 1'b1, 1'b1, value(2));
+    model.completion(2, 10, COMP_DATA, STATE_S, 1'b0, 20, value(2));
+    model.slice_aw(20, x, 0);
+    model.comp_ack(20);
+    model.slice_w(value(2), ALL);
+    model.slice_b(20, RESP_OKAY);
+    model.completion(1, 11, COMP, STATE_I, 1'b0, 21, '0);
+    filter_is(x, 1, 0, 16'h0004, "WriteBack after SnpShared");
+    from_slice(READ_SHARED, 3, 12, x, 22, value(2), STATE_S);
+    clean("WriteBack race with SnpShared");
+
+    // SnpInvalidate: the line goes on as M
+    start(1'b0);
+    make_modified(x, value(1), value(2));
+    model.request(READ_UNIQUE, 2, 10, x, 0, '0, '0, SLICE);
+    model.request(WRITE_BACK, 1, 11, x, 1, value(2), ALL, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, x, 20);
+    model.snoop_response(1, 20, KEEPS_I, 1'b1, 1'b1, value(2));
+    model.completion(2, 10, COMP_DATA, STATE_M, 1'b0, 20, value(2));
+    model.comp_ack(20);
+    model.completion(1, 11, COMP, STATE_I, 1'b0, 21, '0);
+    filter_is(x, 1, 1, 16'h0004, "WriteBack after SnpInvalidate");
+    check(model.node_state(2, x) == STATE_M, "new owner holds M");
+    clean("WriteBack race with SnpInvalidate");
+
+    // SnpOnce: the copy answers and the WriteBack still writes
+    start(1'b0);
+    make_modified(x, value(1), value(2));
+    model.request(READ_ONCE, 20, 10, x, 0, '0, '0, SLICE);
+    model.request(WRITE_BACK, 1, 11, x, 1, value(2), ALL, SLICE);
+    model.snoop(SNOOP_ONCE, 16'h0002, x, 20);
+    model.snoop_response(1, 20, KEEPS_UNIQUE, 1'b1, 1'b1, value(2));
+    model.completion(20, 10, COMP_DATA, STATE_I, 1'b0, 20, value(2));
+    model.slice_aw(21, x, 1);
+    model.slice_w(value(2), ALL);
+    model.slice_b(21, RESP_OKAY);
+    model.completion(1, 11, COMP, STATE_I, 1'b0, 21, '0);
+    filter_is(x, 0, 0, '0, "WriteBack after SnpOnce");
+    clean("WriteBack race with SnpOnce");
+
+    // Evict: the clean copy answers I
+    start(1'b0);
+    from_slice(READ_SHARED, 1, 1, x, 3, value(1), STATE_E);
+    model.request(READ_SHARED, 2, 10, x, 0, '0, '0, SLICE);
+    model.request(EVICT, 1, 11, x, 1, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, x, 20);
+    model.snoop_response(1, 20, KEEPS_I, 1'b0, 1'b0, '0);
+    model.slice_ar(20, x, 0);
+    model.slice_r(20, value(1), RESP_OKAY);
+    model.completion(2, 10, COMP_DATA, STATE_S, 1'b0, 20, value(1));
+    model.comp_ack(20);
+    model.completion(1, 11, COMP, STATE_I, 1'b0, 21, '0);
+    filter_is(x, 1, 0, 16'h0004, "Evict after SnpShared");
+    clean("Evict race");
+
+    // The dropped WriteBack must not write
+    start(1'b0);
+    make_modified(x, value(1), value(2));
+    quiet();
+    model.request(READ_UNIQUE, 2, 10, x, 0, '0, '0, SLICE);
+    model.request(WRITE_BACK, 1, 11, x, 1, value(2), ALL, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, x, 20);
+    model.snoop_response(1, 20, KEEPS_I, 1'b1, 1'b1, value(2));
+    model.completion(2, 10, COMP_DATA, STATE_M, 1'b0, 20, value(2));
+    model.comp_ack(20);
+    model.slice_aw(21, x, 1);
+    flagged("stale WriteBack written", "needs none");
+  endtask
+
+  // Two Upgrades of one line: the second finds the line gone
+  task automatic test_upgrade_lost();
+    bit [47:0] x = line_addr(1);
+
+    start(1'b0);
+    make_shared(x, value(1));
+    model.request(UPGRADE, 2, 10, x, 0, '0, '0, SLICE);
+    model.request(UPGRADE, 1, 11, x, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, x, 20);
+    model.snoop_response(1, 20, KEEPS_I, 1'b0, 1'b0, '0);
+    model.completion(2, 10, COMP, STATE_E, 1'b0, 20, '0);
+    model.comp_ack(20);
+    model.node_store(2, x, value(3));
+    model.snoop(SNOOP_INVALIDATE, 16'h0004, x, 21);
+    model.snoop_response(2, 21, KEEPS_I, 1'b1, 1'b1, value(3));
+    model.completion(1, 11, COMP_DATA, STATE_M, 1'b0, 21, value(3));
+    model.comp_ack(21);
+    filter_is(x, 1, 1, 16'h0002, "lost Upgrade");
+    clean("lost Upgrade");
+
+    start(1'b0);
+    make_shared(x, value(1));
+    model.request(UPGRADE, 2, 10, x, 0, '0, '0, SLICE);
+    model.request(UPGRADE, 1, 11, x, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, x, 20);
+    model.snoop_response(1, 20, KEEPS_I, 1'b0, 1'b0, '0);
+    model.completion(2, 10, COMP, STATE_E, 1'b0, 20, '0);
+    model.comp_ack(20);
+    quiet();
+    model.completion(1, 11, COMP, STATE_E, 1'b0, 21, '0);
+    flagged("dataless Comp for a lost Upgrade", "no longer holds the line");
+    flagged("lost Upgrade without its snoop", "before every snoop response");
+  endtask
+
+  // Back-invalidation meets a WriteBack waiting on the same line, any mode
+  task automatic test_back_invalidation();
+    bit [47:0] v = line_addr(1);
+    bit [47:0] y = line_addr(2);
+
+    start(1'b0);
+    make_modified(v, value(1), value(2));
+    model.request(READ_SHARED, 4, 10, y, 3, '0, '0, SLICE);
+    model.request(WRITE_BACK, 1, 11, v, 1, value(2), ALL, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, v, 64);
+    model.slice_ar(7, y, 3);
+    model.snoop_response(1, 64, KEEPS_I, 1'b1, 1'b1, value(2));
+    model.slice_r(7, value(9), RESP_OKAY);
+    model.slice_aw(64, v, 3);
+    model.completion(4, 10, COMP_DATA, STATE_E, 1'b0, 7, value(9));
+    model.slice_w(value(2), ALL);
+    model.comp_ack(7);
+    model.slice_b(64, RESP_OKAY);
+    model.completion(1, 11, COMP, STATE_I, 1'b0, 8, '0);
+    filter_is(v, 0, 0, '0, "WriteBack after its line was evicted");
+    from_slice(READ_SHARED, 3, 12, v, 9, value(2), STATE_E);
+    clean("back-invalidation with a WriteBack waiting");
+
+    // The next request on an evicted line waits for the BIB entry
+    start(1'b0);
+    make_modified(v, value(1), value(2));
+    model.request(READ_SHARED, 4, 10, y, 3, '0, '0, SLICE);
+    model.request(READ_SHARED, 3, 11, v, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, v, 64);
+    model.snoop_response(1, 64, KEEPS_I, 1'b1, 1'b1, value(2));
+    quiet();
+    model.slice_ar(8, v, 0);
+    flagged("read of an evicted line before its write", "while a BIB entry holds it");
+
+    // A lookup that missed the eviction in flight
+    start(1'b0);
+    make_modified(v, value(1), value(2));
+    quiet();
+    model.request(READ_SHARED, 4, 10, y, 3, '0, '0, SLICE);
+    model.request(READ_SHARED, 3, 11, v, 0, '0, '0, SLICE);
+    model.slice_ar(8, v, 0);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, v, 64);
+    flagged("victim line read from the slice", "before the snoop responses");
+    flagged("victim with an active transaction", "is active on it");
+
+    // Back-invalidation that misses a holder
+    start(1'b0);
+    make_shared(v, value(1));
+    quiet();
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, v, 64);
+    flagged("back-invalidation with part of the presence", "the filter has presence 0x0006");
+    flagged("back-invalidation misses a sharer", "misses node 2");
+  endtask
+
+  // Per-line order: WriteBack then ReadShared from one node in two classes
+  task automatic test_line_order();
+    bit [47:0] x = line_addr(1);
+    bit [47:0] z = line_addr(2);
+
+    start(1'b0);
+    make_modified(x, value(1), value(2));
+    model.request(WRITE_BACK, 1, 10, x, 1, value(2), ALL, SLICE);
+    model.request(READ_SHARED, 1, 11, x, 2, '0, '0, SLICE);
+    model.request(READ_SHARED, 5, 12, z, 2, '0, '0, SLICE);
+    model.slice_ar(30, z, 2);
+    model.slice_aw(31, x, 1);
+    model.slice_w(value(2), ALL);
+    model.slice_r(30, value(7), RESP_OKAY);
+    model.completion(5, 12, COMP_DATA, STATE_E, 1'b0, 30, value(7));
+    model.slice_b(31, RESP_OKAY);
+    model.completion(1, 10, COMP, STATE_I, 1'b0, 31, '0);
+    model.comp_ack(30);
+    model.slice_ar(31, x, 2);
+    model.slice_r(31, value(2), RESP_OKAY);
+    model.completion(1, 11, COMP_DATA, STATE_E, 1'b0, 31, value(2));
+    model.comp_ack(31);
+    clean("WriteBack then ReadShared");
+
+    start(1'b0);
+    make_modified(x, value(1), value(2));
+    quiet();
+    model.request(WRITE_BACK, 1, 10, x, 1, value(2), ALL, SLICE);
+    model.request(READ_SHARED, 1, 11, x, 2, '0, '0, SLICE);
+    model.slice_ar(31, x, 2);
+    flagged("ReadShared read before the WriteBack", "needs none");
+
+    start(1'b0);
+    make_modified(x, value(1), value(2));
+    quiet();
+    model.request(WRITE_BACK, 1, 10, x, 1, value(2), ALL, SLICE);
+    model.request(READ_SHARED, 1, 11, x, 2, '0, '0, SLICE);
+    model.completion(1, 11, COMP_DATA, STATE_E, 1'b0, 31, value(2));
+    flagged("completion out of arrival order", "which arrived first");
+
+    // Two lines may not share a tracker entry
+    start(1'b0);
+    quiet();
+    model.request(READ_SHARED, 1, 1, x, 0, '0, '0, SLICE);
+    model.request(READ_SHARED, 2, 2, z, 0, '0, '0, SLICE);
+    model.slice_ar(9, x, 0);
+    model.slice_ar(9, z, 0);
+    flagged("entry used twice", "while another read uses it");
+    model.completion(2, 2, COMP_DATA, STATE_E, 1'b0, 9, '0);
+    flagged("completion with a busy entry", "which ReadShared node 1");
+  endtask
+
+  // Values, node copies and bookkeeping
+  task automatic test_values();
+    bit [47:0] x = line_addr(1);
+
+    // A ReadOnce may see a store made after its request
+    start(1'b0);
+    make_modified(x, value(1), value(2));
+    model.request(READ_ONCE, 20, 1, x, 0, '0, '0, SLICE);
+    model.node_store(1, x, value(3));
+    model.node_load(1, x, value(3));
+    model.snoop(SNOOP_ONCE, 16'h0002, x, 5);
+    model.snoop_response(1, 5, KEEPS_UNIQUE, 1'b1, 1'b1, value(3));
+    model.completion(20, 1, COMP_DATA, STATE_I, 1'b0, 5, value(3));
+
+    // Bad messages the home node logs and drops
+    model.expect_dropped(3);
+    model.snoop_response(7, 40, KEEPS_I, 1'b0, 1'b0, '0);
+    model.comp_ack(12);
+    make_shared(line_addr(2), value(4));
+    model.request(READ_UNIQUE, 3, 2, line_addr(2), 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0006, line_addr(2), 6);
+    model.snoop_response(1, 6, KEEPS_I, 1'b1, 1'b1, value(8));
+    model.snoop_response(2, 6, KEEPS_I, 1'b0, 1'b0, '0);
+    model.slice_ar(6, line_addr(2), 0);
+    model.slice_r(6, value(4), RESP_OKAY);
+    model.completion(3, 2, COMP_DATA, STATE_E, 1'b0, 6, value(4));
+    model.comp_ack(6);
+    clean("ReadOnce window and dropped messages");
+
+    start();
+    from_slice(READ_SHARED, 1, 1, x, 3, value(1), STATE_E);
+    quiet();
+    model.node_load(1, x, value(2));
+    flagged("load of a stale value", "other than the latest store");
+    model.node_load(2, x, value(1));
+    flagged("load without a copy", "which it does not hold");
+
+    start();
+    make_shared(x, value(1));
+    quiet();
+    model.node_store(2, x, value(5));
+    flagged("store to a shared copy", "without a unique copy");
+
+    // A response that keeps S from an owner breaks the single writer
+    start();
+    from_slice(READ_SHARED, 1, 1, x, 3, value(1), STATE_E);
+    quiet();
+    model.request(READ_UNIQUE, 2, 2, x, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, x, 4);
+    model.snoop_response(1, 4, KEEPS_S, 1'b0, 1'b0, '0);
+    model.slice_ar(4, x, 0);
+    model.slice_r(4, value(1), RESP_OKAY);
+    model.completion(2, 2, COMP_DATA, STATE_E, 1'b0, 4, value(1));
+    flagged("SnpInvalidate answered S", "does not fit a node in E");
+    flagged("unique grant beside a sharer", "grants E while node 1 may hold");
+
+    start();
+    model.preload(x, value(1));
+    quiet();
+    model.request(READ_SHARED, 1, 1, x, 0, '0, '0, SLICE);
+    model.slice_ar(3, x, 0);
+    model.slice_r(3, value(2), RESP_OKAY);
+    flagged("slice data other than the last write", "differs from the memory image");
+
+    start();
+    quiet();
+    model.request(READ_SHARED, 1, 1, x, 0, '0, '0, SLICE);
+    model.slice_ar(3, x, 0);
+    model.request(READ_SHARED, 2, 2, line_addr(2), 0, '0, '0, SLICE);
+    flagged("request before idle in exact mode", "before idle");
+    model.slice_r(5, value(2), RESP_OKAY);
+    flagged("R for no read", "has no read in flight");
+    model.slice_b(5, RESP_OKAY);
+    flagged("B for no write", "has no write in flight");
+    model.slice_w(value(1), ALL);
+    model.snoop_response(4, 9, KEEPS_I, 1'b0, 1'b0, '0);
+    flagged("response to no snoop", "which no snoop expects");
+    model.expect_dropped(1);
+    model.final_check();
+    flagged("W without AW", "W without AW");
+    flagged("lost completion", "waits for R completion");
+    flagged("expected drop never seen", "never came");
+  endtask
+
   initial begin
     test_read_shared();
     test_read_unique();
@@ -726,6 +1145,13 @@ module test_hn_ref;
     test_write_unique();
     test_write_back_evict();
     test_victims();
+    test_refused();
+    test_slice_errors();
+    test_write_back_races();
+    test_upgrade_lost();
+    test_back_invalidation();
+    test_line_order();
+    test_values();
     if (failures == 0) $display("TEST test_hn_ref PASSED (%0d checks)", checks);
     else $display("TEST test_hn_ref FAILED: %0d of %0d checks", failures, checks);
     $finish;
