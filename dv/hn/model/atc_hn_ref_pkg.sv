@@ -216,7 +216,7 @@ package atc_hn_ref_pkg;
   endclass
 
   class atc_hn_ref;
-    protected int set_w;
+    protected int set_width;
     protected int sets;
     protected bit exact;
     protected bit verbose = 1'b1;
@@ -224,7 +224,7 @@ package atc_hn_ref_pkg;
     protected string last_message;
     protected string messages[$];
     protected int drops_allowed;
-    protected int slice_id = -1;
+    protected int strap = -1;
     protected longint seq;
 
     protected atc_hn_line lines[bit [38:0]];
@@ -244,7 +244,7 @@ package atc_hn_ref_pkg;
     protected atc_hn_victim victims[$];
 
     function new(int set_w);
-      this.set_w = set_w;
+      set_width = set_w;
       sets = 1 << set_w;
       way_line = new[sets * HN_REF_WAYS];
       way_valid = new[sets];
@@ -337,7 +337,7 @@ package atc_hn_ref_pkg;
 
       if (exact && !idle()) fail($sformatf("request %s node %0d txn %0d before idle: %s",
                                            request_name(op), src, txn, outstanding()));
-      this.slice_id = slice_id;
+      strap = slice_id;
       t.op = op;
       t.src = src;
       t.txn_id = txn;
@@ -876,7 +876,7 @@ package atc_hn_ref_pkg;
       if (!idle()) fail($sformatf("still outstanding at the end: %s", outstanding()));
       foreach (lines[laddr]) begin
         if (lines[laddr].valid) begin
-          int set = int'(laddr & ((39'd1 << set_w) - 1));
+          int set = int'(laddr & ((39'd1 << set_width) - 1));
           count[set] = count.exists(set) ? count[set] + 1 : 1;
         end
       end
@@ -1219,16 +1219,16 @@ package atc_hn_ref_pkg;
     endfunction
 
     protected function int set_of(bit [38:0] laddr);
-      return int'(laddr & ((39'd1 << set_w) - 1));
+      return int'(laddr & ((39'd1 << set_width) - 1));
     endfunction
 
     protected function bit [47:0] line_address(bit [38:0] laddr);
-      return {laddr, 3'(slice_id), 6'd0};
+      return {laddr, 3'(strap), 6'd0};
     endfunction
 
     protected function bit address_ok(bit [47:0] addr, string what);
-      if (addr[5:0] != 6'd0 || int'(addr[8:6]) != slice_id) begin
-        fail($sformatf("%s address 0x%h is not a line of slice %0d", what, addr, slice_id));
+      if (addr[5:0] != 6'd0 || int'(addr[8:6]) != strap) begin
+        fail($sformatf("%s address 0x%h is not a line of slice %0d", what, addr, strap));
         return 1'b0;
       end
       return 1'b1;

@@ -9,6 +9,7 @@ module test_hn_ref;
   int failures = 0;
   int checks = 0;
   int set_w = 2;
+  int refused_ops[5] = '{READ_SHARED, READ_UNIQUE, UPGRADE, WRITE_BACK, EVICT};
 
   task automatic check(bit condition, string message);
     checks++;
@@ -760,8 +761,6 @@ module test_hn_ref;
     model.slice_ar(0, other_slice, 0);
     flagged("request for another slice reads the slice", "not a line of slice");
   endtask
-
-  int refused_ops[5] = '{READ_SHARED, READ_UNIQUE, UPGRADE, WRITE_BACK, EVICT};
 
   // Slice R and B errors
   task automatic test_slice_errors();
