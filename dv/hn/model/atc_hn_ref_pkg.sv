@@ -34,6 +34,9 @@ package atc_hn_ref_pkg;
   localparam int STATE_M = 3;
 
   localparam int RESP_OKAY = 0;
+  localparam int RESP_EXOKAY = 1;
+  localparam int RESP_SLVERR = 2;
+  localparam int RESP_DECERR = 3;
 
   // Filter state a lookup finds
   localparam int CASE_MISS = 0;
@@ -49,6 +52,10 @@ package atc_hn_ref_pkg;
   localparam int WRITE_NOW = 1;
   localparam int WRITE_AFTER_SNOOP = 2;
   localparam int WRITE_IF_DIRTY = 3;
+
+  function automatic bit resp_error(int resp);
+    return resp == RESP_SLVERR || resp == RESP_DECERR;
+  endfunction
 
   function automatic bit [511:0] byte_mask(bit [63:0] strb);
     bit [511:0] mask;
@@ -129,6 +136,7 @@ package atc_hn_ref_pkg;
     bit snoop_sent;
     bit [15:0] pending;
     bit snoop_data_valid;
+    bit clean_invalidate;
     bit dirty_seen;
     bit [511:0] snoop_data;
     bit read_sent;
@@ -260,6 +268,25 @@ package atc_hn_ref_pkg;
           end
       end
       exact = on;
+    endfunction
+
+    // A reset of the home node, its requesters and the slice abandons every
+    // transaction, the filter and what the model knew of the slice's lines.
+    function void reset();
+      lines.delete();
+      by_key.delete();
+      entries.delete();
+      bibs.delete();
+      reads.delete();
+      writes.delete();
+      unpaired_aw.delete();
+      early_w_data.delete();
+      early_w_strb.delete();
+      victims.delete();
+      foreach (way_valid[set]) begin
+        way_valid[set] = '0;
+        nru[set] = '0;
+      end
     endfunction
 
     function void set_verbose(bit on);
@@ -499,6 +526,7 @@ package atc_hn_ref_pkg;
           // logged by the home node, data discarded
         end else if (t.unique_snoop && !t.snoop_data_valid) begin
           t.snoop_data_valid = 1'b1;
+          t.clean_invalidate = op == SNOOP_INVALIDATE && !dirty;
           t.dirty_seen = dirty;
           t.snoop_data = data;
         end
@@ -579,6 +607,11 @@ package atc_hn_ref_pkg;
         if (opcode != expect_opcode || state != STATE_I || !error)
           fail($sformatf("%s: opcode %0d state %s error %0b, expected opcode %0d state I error 1",
                          what, opcode, state_name(state), error, expect_opcode));
+        if (home_id < 0 || home_id >= HN_REF_ENTRIES)
+          fail($sformatf("%s carries home ID %0d, not a tracker entry", what, home_id));
+        else if (entries.exists(home_id))
+          fail($sformatf("%s carries home ID %0d, which %s holds", what, home_id,
+                         entries[home_id].name()));
         by_key.delete(key);
         return;
       end
@@ -674,8 +707,8 @@ package atc_hn_ref_pkg;
                        id));
         return;
       end
-      if (reads.exists(id)) begin
-        fail($sformatf("slice read with ID %0d while another read uses it", id));
+      if (reads.exists(id) || writes.exists(id)) begin
+        fail($sformatf("slice read with ID %0d while another access uses it", id));
         return;
       end
       t = head_of(addr[47:9], "slice read");
@@ -685,7 +718,7 @@ package atc_hn_ref_pkg;
         fail($sformatf("second slice read for %s", t.name()));
         return;
       end
-      if (!read_needed(t)) begin
+      if (!read_allowed(t)) begin
         if (t.read_plan == READ_NO_DATA && !responses_done(t))
           fail($sformatf("slice read for %s before the snoop responses", t.name()));
         else if (t.read_plan == READ_NO_DATA)
@@ -710,7 +743,7 @@ package atc_hn_ref_pkg;
       reads.delete(id);
       line = lines[t.laddr];
       t.read_done = 1'b1;
-      if (resp != RESP_OKAY) begin
+      if (resp_error(resp)) begin
         t.read_error = 1'b1;
       end else begin
         if (!same_bytes(data, line.memory, line.memory_known))
@@ -726,8 +759,8 @@ package atc_hn_ref_pkg;
     function void slice_aw(int id, bit [47:0] addr, int cls);
       atc_hn_write write = new();
       if (!address_ok(addr, "slice write")) return;
-      if (writes.exists(id)) begin
-        fail($sformatf("slice write with ID %0d while another write uses it", id));
+      if (writes.exists(id) || reads.exists(id)) begin
+        fail($sformatf("slice write with ID %0d while another access uses it", id));
         return;
       end
       write.id = id;
@@ -824,14 +857,14 @@ package atc_hn_ref_pkg;
       line = line_of(write.laddr);
 
       // A failed write may or may not have reached the slice
-      if (resp != RESP_OKAY) begin
+      if (resp_error(resp)) begin
         line.memory_known &= ~write.strb;
         line.known = '0;
       end
 
       if (write.txn != null) begin
         write.txn.write_done = 1'b1;
-        write.txn.write_error = resp != RESP_OKAY;
+        write.txn.write_error = resp_error(resp);
         try_retire(write.txn);
       end
       if (write.bib != null) free_bib(write.bib);
@@ -1095,12 +1128,20 @@ package atc_hn_ref_pkg;
     endfunction
 
     protected function bit from_snoop_data(atc_hn_txn t);
-      return t.read_plan == READ_NO_DATA && t.snoop_data_valid;
+      return t.read_plan == READ_NO_DATA && t.snoop_data_valid && !t.read_sent;
     endfunction
 
     protected function bit read_needed(atc_hn_txn t);
       if (t.read_plan == READ_NOW) return 1'b1;
-      return t.read_plan == READ_NO_DATA && responses_done(t) && !t.snoop_data_valid;
+      return t.read_plan == READ_NO_DATA && responses_done(t) && (!t.snoop_data_valid ||
+                                                                  t.read_sent);
+    endfunction
+
+    // A clean line returned to SnpInvalidate may be used or ignored
+    protected function bit read_allowed(atc_hn_txn t);
+      if (t.read_plan == READ_NOW) return 1'b1;
+      return t.read_plan == READ_NO_DATA && responses_done(t) &&
+          (!t.snoop_data_valid || t.clean_invalidate);
     endfunction
 
     protected function bit write_needed(atc_hn_txn t);

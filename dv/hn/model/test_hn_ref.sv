@@ -1047,7 +1047,7 @@ module test_hn_ref;
     model.request(READ_SHARED, 2, 2, z, 0, '0, '0, SLICE);
     model.slice_ar(9, x, 0);
     model.slice_ar(9, z, 0);
-    flagged("entry used twice", "while another read uses it");
+    flagged("entry used twice", "while another access uses it");
     model.completion(2, 2, COMP_DATA, STATE_E, 1'b0, 9, '0);
     flagged("completion with a busy entry", "which ReadShared node 1");
   endtask
@@ -1136,6 +1136,80 @@ module test_hn_ref;
     flagged("expected drop never seen", "never came");
   endtask
 
+
+  // Points the interface leaves open, and reset
+  task automatic test_open_points();
+    bit [47:0] x = line_addr(1);
+    bit [47:0] z = line_addr(2);
+
+    // EXOKAY is a normal response
+    start();
+    model.request(READ_SHARED, 1, 1, x, 0, '0, '0, SLICE);
+    model.slice_ar(3, x, 0);
+    model.slice_r(3, value(1), RESP_EXOKAY);
+    model.completion(1, 1, COMP_DATA, STATE_E, 1'b0, 3, value(1));
+    model.comp_ack(3);
+    model.request(WRITE_UNIQUE, 20, 2, z, 0, value(2), ALL, SLICE);
+    model.slice_aw(4, z, 0);
+    model.slice_w(value(2), ALL);
+    model.slice_b(4, RESP_EXOKAY);
+    model.completion(20, 2, COMP, STATE_I, 1'b0, 4, '0);
+    clean("EXOKAY responses");
+
+    // A clean line returned to SnpInvalidate may be used
+    start();
+    from_slice(READ_SHARED, 1, 1, x, 3, value(1), STATE_E);
+    model.expect_dropped(1);
+    model.request(READ_UNIQUE, 2, 2, x, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, x, 4);
+    model.snoop_response(1, 4, KEEPS_I, 1'b1, 1'b0, value(1));
+    model.completion(2, 2, COMP_DATA, STATE_E, 1'b0, 4, value(1));
+    model.comp_ack(4);
+    clean("clean line to SnpInvalidate used");
+
+    // or ignored
+    start();
+    from_slice(READ_SHARED, 1, 1, x, 3, value(1), STATE_E);
+    model.expect_dropped(1);
+    model.request(READ_UNIQUE, 2, 2, x, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0002, x, 4);
+    model.snoop_response(1, 4, KEEPS_I, 1'b1, 1'b0, value(1));
+    model.slice_ar(4, x, 0);
+    model.slice_r(4, value(1), RESP_OKAY);
+    model.completion(2, 2, COMP_DATA, STATE_E, 1'b0, 4, value(1));
+    model.comp_ack(4);
+    clean("clean line to SnpInvalidate ignored");
+
+    // A slot has one slice access at a time
+    start(1'b0);
+    quiet();
+    model.request(WRITE_UNIQUE, 20, 1, z, 0, value(2), ALL, SLICE);
+    model.request(READ_SHARED, 1, 2, x, 0, '0, '0, SLICE);
+    model.slice_aw(4, z, 0);
+    model.slice_ar(4, x, 0);
+    flagged("read and write on one slot", "while another access uses it");
+
+    // A refused request holds an entry of its own
+    start(1'b0);
+    quiet();
+    model.request(READ_SHARED, 1, 1, x, 0, '0, '0, SLICE);
+    model.request(EVICT, 20, 2, x, 0, '0, '0, SLICE);
+    model.slice_ar(4, x, 0);
+    model.completion(20, 2, COMP, STATE_I, 1'b1, 4, '0);
+    flagged("refused request on a busy entry", "carries home ID 4, which ReadShared");
+
+    // Reset in mid-traffic, then traffic on the same lines
+    start();
+    make_modified(x, value(1), value(2));
+    model.request(READ_SHARED, 2, 3, x, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, x, 5);
+    model.reset();
+    check(model.idle() && !model.filter_valid(x), "reset leaves the model idle and empty");
+    from_slice(READ_SHARED, 2, 3, x, 5, value(7), STATE_E);
+    filter_is(x, 1, 1, 16'h0004, "first request after reset");
+    clean("reset in mid-traffic");
+  endtask
+
   initial begin
     test_read_shared();
     test_read_unique();
@@ -1151,6 +1225,7 @@ module test_hn_ref;
     test_back_invalidation();
     test_line_order();
     test_values();
+    test_open_points();
     if (failures == 0) $display("TEST test_hn_ref PASSED (%0d checks)", checks);
     else $display("TEST test_hn_ref FAILED: %0d of %0d checks", failures, checks);
     $finish;
