@@ -109,7 +109,6 @@ package atc_hn_ref_pkg;
     int src;
     int txn_id;
     int cls;
-    longint seq;
     bit [47:0] addr;
     bit [38:0] laddr;
     bit [511:0] data;
@@ -168,7 +167,6 @@ package atc_hn_ref_pkg;
     int id;
     int cls;
     bit [38:0] laddr;
-    bit [15:0] targets;
     bit [15:0] pending;
     bit unique_line;
     bit dirty_seen;
@@ -187,7 +185,6 @@ package atc_hn_ref_pkg;
 
   // Slice write from AW to B
   class atc_hn_write;
-    int id;
     bit [38:0] laddr;
     atc_hn_txn txn;
     atc_hn_bib bib;
@@ -233,7 +230,6 @@ package atc_hn_ref_pkg;
     protected string messages[$];
     protected int drops_allowed;
     protected int strap = -1;
-    protected longint seq;
 
     protected atc_hn_line lines[bit [38:0]];
     protected atc_hn_txn by_key[int];
@@ -373,7 +369,6 @@ package atc_hn_ref_pkg;
       t.laddr = addr[47:9];
       t.data = data;
       t.strb = strb;
-      t.seq = seq++;
       t.bad = addr[8:6] != 3'(slice_id) || op < READ_SHARED || op > EVICT ||
           (src >= HN_REF_CACHING && op != READ_ONCE && op != WRITE_UNIQUE);
 
@@ -437,7 +432,6 @@ package atc_hn_ref_pkg;
       if (op != SNOOP_INVALIDATE) fail($sformatf("%s is a %s", what, snoop_name(op)));
       bib.id = id;
       bib.laddr = laddr;
-      bib.targets = targets;
       bib.pending = targets;
       bib.cls = -1;
 
@@ -763,7 +757,6 @@ package atc_hn_ref_pkg;
         fail($sformatf("slice write with ID %0d while another access uses it", id));
         return;
       end
-      write.id = id;
       write.laddr = addr[47:9];
 
       if (id >= HN_REF_ENTRIES) begin
