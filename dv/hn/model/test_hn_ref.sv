@@ -1180,6 +1180,25 @@ module test_hn_ref;
     model.comp_ack(4);
     clean("clean line to SnpInvalidate ignored");
 
+    // Dirty data from a sharer is discarded: no merge, and no BIB write
+    start(1'b0);
+    make_shared(x, value(1));
+    model.expect_dropped(2);
+    model.request(WRITE_UNIQUE, 20, 3, x, 0, value(2), 64'h0f, SLICE);
+    model.snoop(SNOOP_INVALIDATE, 16'h0006, x, 4);
+    model.snoop_response(1, 4, KEEPS_I, 1'b1, 1'b1, value(9));
+    model.snoop_response(2, 4, KEEPS_I, 1'b0, 1'b0, '0);
+    model.slice_aw(4, x, 0);
+    model.slice_w(value(2), 64'h0f);
+    model.slice_b(4, RESP_OKAY);
+    model.completion(20, 3, COMP, STATE_I, 1'b0, 4, '0);
+    make_shared(z, value(3));
+    model.snoop(SNOOP_INVALIDATE, 16'h0006, z, 70);
+    model.snoop_response(2, 70, KEEPS_I, 1'b1, 1'b1, value(9));
+    model.snoop_response(1, 70, KEEPS_I, 1'b0, 1'b0, '0);
+    from_slice(READ_SHARED, 4, 4, z, 5, value(3), STATE_E);
+    clean("dirty data from sharers discarded");
+
     // A slot has one slice access at a time
     start(1'b0);
     quiet();
