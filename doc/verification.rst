@@ -674,9 +674,12 @@ tagpipe    ``atc_tagpipe``, ``atc_repl``,                   10
 its first line but with its model in ``build/unit/<bench>``. The benches
 share ``JOBS`` compile jobs, two to a bench, and the largest start first. A
 bench passes when it builds, exits with 0 within ``UNIT_TIMEOUT`` seconds
-(300 by default) and prints exactly one pass line and no line with
-``FAIL`` or ``%Error``. Anything else, a crash or a time-out among them, is
-a failure. The target prints one line per bench with its build and run
+(300 by default) and prints exactly one pass line and no line that starts
+with ``FAIL`` or ``ERROR`` or holds ``%Error`` or ``%Fatal``. Anything else,
+a crash or a time-out among them, is a failure. A bench that finds an error
+ends with ``$fatal``, so it also exits non-zero when run by hand, and the
+runner names a failure line that comes with exit 0 as a fault of the bench.
+The target prints one line per bench with its build and run
 times and fails if any bench fails. ``python3 dv/unit/run.py regs mshr``
 runs some of the benches alone.
 

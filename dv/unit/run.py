@@ -16,7 +16,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 MARK = "// Run from the repository root:"
 PASS_LINE = re.compile(r"^PASS(:|$)")
-FAIL_LINE = re.compile(r"^FAIL\b|%Error|%Fatal")
+FAIL_LINE = re.compile(r"^(FAIL|ERROR)\b|%Error|%Fatal")
 
 print_lock = threading.Lock()
 
@@ -101,11 +101,13 @@ def run_bench(name, path, opts):
         lines = [line.rstrip("\n") for line in handle]
     passes = [line for line in lines if PASS_LINE.match(line)]
     fails = [line for line in lines if FAIL_LINE.search(line)]
+    # A failing bench must also exit non-zero, so a failure line with exit 0
+    # is named as such
     if status != 0:
-        note = fails[0] if fails else "exit %d" % status
+        note = fails[0] if fails else "exit %d with no failure line" % status
         return "FAIL", "%s, see %s" % (note, run_log), build_time, run_time
     if fails:
-        return "FAIL", "%s, see %s" % (fails[0], run_log), build_time, run_time
+        return "FAIL", "%s, but exit 0, see %s" % (fails[0], run_log), build_time, run_time
     if len(passes) != 1:
         return "FAIL", "no pass line, see %s" % run_log, build_time, run_time
     return "PASS", passes[0], build_time, run_time

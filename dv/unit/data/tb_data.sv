@@ -622,7 +622,7 @@ module tb_data #(
         blocked = 0;
       end else if (++blocked > 200) begin
         fail("no credit returned for 200 cycles");
-        $finish;
+        $fatal(1, "FAIL: %0d errors, no credit returned", errors);
       end
     end
 

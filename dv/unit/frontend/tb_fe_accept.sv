@@ -295,8 +295,8 @@ module tb_fe_accept #(
     if (waited == 0 || passed == 0 || full_cycles == 0) fail("holding buffer not exercised");
     $display("tb_fe_accept: %0d waited, %0d entered from the buffer, %0d passed, %0d full cycles",
              waited, entered, passed, full_cycles);
-    if (errors == 0) $display("PASS");
-    else $display("FAIL: %0d errors", errors);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
     $finish;
   end
 

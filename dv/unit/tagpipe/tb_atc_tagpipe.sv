@@ -1832,8 +1832,8 @@ module tb_atc_tagpipe #(
     run_policy(POLICY_LRU);
 
     $display("%0d operations checked", checked);
-    if (errors == 0) $display("PASS");
-    else $display("FAIL: %0d errors", errors);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
     $finish;
   end
 
