@@ -10,6 +10,7 @@ RTL_F := rtl/atc_slc.f
 CHK_F := dv/checkers.f
 TB_F := dv/tb.f
 TEST_LIST := dv/tests/list.txt
+LONG_LIST := dv/tests/long.txt
 KNOWN := doc/known_issues.rst
 EVENT_LIST := $(TEST_LIST)
 
@@ -28,12 +29,14 @@ VL_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) \
 	-Irtl -Idv/model -Idv/tb
 
-.PHONY: all lint test test-verilator test-event unit elab model synth synth-small pnr equiv gls clean help
+.PHONY: all lint test test-long test-verilator test-event test-long-verilator test-long-event \
+	unit elab model synth synth-small pnr equiv gls clean help
 
 all: lint test elab
 
 help:
-	@echo "make lint | test | unit | elab | coverage | formal | mutants | model | synth | synth-small | pnr | equiv | gls | clean"
+	@echo "make lint | test | test-long | unit | elab | coverage | formal | mutants | model"
+	@echo "     synth | synth-small | pnr | equiv | gls | clean"
 
 # Lint every shipped build with Verilator and slang
 lint:
@@ -45,8 +48,10 @@ lint:
 	done
 	@echo "lint: passed"
 
-# Self-checking tests in both simulators
+# Self-checking tests in both simulators, and the long runs that CI leaves out
 test: test-verilator test-event
+
+test-long: test-long-verilator test-long-event
 
 $(BUILD)/vl_%/Vtb_slc: $(shell cat $(RTL_F) $(CHK_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard rtl/*.vh dv/model/*.svh dv/model/*.sv dv/tb/*.svh dv/tb/*.sv)
 	@mkdir -p $(BUILD)/vl_$*
@@ -62,6 +67,18 @@ test-verilator: $(BUILD)/vl_7/Vtb_slc $(BUILD)/vl_10/Vtb_slc
 test-event:
 	$(PYTHON) dv/run_tests.py --label event --list $(EVENT_LIST) --known $(KNOWN) \
 	  --logdir $(BUILD)/logs_ev --jobs $(JOBS) -- '$(EVENT_SIM_RUN)'
+
+# Long runs of the slice, outside CI. A test may take up to an hour.
+LONG_TIMEOUT ?= 3600
+
+test-long-verilator: $(BUILD)/vl_7/Vtb_slc $(BUILD)/vl_10/Vtb_slc
+	$(PYTHON) dv/run_tests.py --label long-verilator --list $(LONG_LIST) --known $(KNOWN) \
+	  --logdir $(BUILD)/logs_long_vl --jobs $(JOBS) --timeout $(LONG_TIMEOUT) -- \
+	  '$(BUILD)/vl_{setw}/Vtb_slc +TEST={test} {args} +verilator+seed+{seed} +verilator+rand+reset+2'
+
+test-long-event:
+	$(PYTHON) dv/run_tests.py --label long-event --list $(LONG_LIST) --known $(KNOWN) \
+	  --logdir $(BUILD)/logs_long_ev --jobs $(JOBS) --timeout $(LONG_TIMEOUT) -- '$(EVENT_SIM_RUN)'
 
 # Unit testbenches of dv/unit, each built by the command on its first line.
 # They share JOBS compile jobs, two to a bench.

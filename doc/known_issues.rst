@@ -21,6 +21,7 @@ too high for the pipeline beside a streamer. The protected class's queue
 then grows. Its reads wait up to about 1,000 cycles in the interconnect for
 their room bit, and behind the write streamer the p99 from ARVALID reaches
 126 cycles. The hit counts still equal the counts without the streamer.
+These variants run outside CI (see Run outside CI).
 
 * ``isolation.lru``: p99 16 cycles from ARVALID, protected reads held up to
   971 cycles before ARVALID (limit 1)
@@ -32,6 +33,54 @@ their room bit, and behind the write streamer the p99 from ARVALID reaches
 * ``isolation.lru_writes``: p99 126 cycles (limit 16), held up to 388 cycles
 * ``isolation.drrip_writes``: p99 126 cycles, held up to 385 cycles
 * ``isolation.pdp_writes``: p99 126 cycles, held up to 434 cycles
+
+Run outside CI
+--------------
+
+The tests below are in ``dv/tests/long.txt`` and run with ``make
+test-long``, in Verilator and in the event simulator, but not in CI. Each
+repeats a feature that a shorter test of ``dv/tests/list.txt`` keeps in CI.
+Coverage stays above its floor without them, and no mutant names them as
+its test. The times are from
+``make test-verilator`` and ``make test-event`` with ``JOBS=3`` on a shared
+machine (load near 25 on eight cores), so they are high.
+
+================================  ===========  =====  ==============================
+Test                              Verilator    Event  Reason, and the test kept in CI
+================================  ===========  =====  ==============================
+``pdp_loop.lines40``              250 s        80 s   The longest test. The PDP loop
+                                                      is kept by
+                                                      ``pdp_loop.lines12``
+``pdp_loop.lines24``              158 s        77 s   As above
+``policy_exact.pdp_full_size``    58 s         58 s   Exact PDP at full size. Kept
+                                                      at 128 KiB by
+                                                      ``policy_exact.pdp``, and the
+                                                      full-size build by
+                                                      ``random_multi.full_size`` and
+                                                      ``regs.full_size``
+``policy_exact.drrip_full_size``  41 s         46 s   As above, for DRRIP
+                                                      (``policy_exact.drrip``)
+``lru_exact.full_size``           12 s         29 s   As above, for LRU
+                                                      (``lru_exact``)
+``isolation.lru``                 4 s          25 s   A known failure at twice the
+                                                      specified load (see Failing
+                                                      tests). The specified load
+                                                      is kept by the ``_light``
+                                                      variants
+``isolation.drrip``               4 s          31 s   As above
+``isolation.pdp``                 4 s          24 s   As above
+``isolation.lru_max30``           4 s          21 s   As above
+``isolation.drrip_max30``         3 s          27 s   As above
+``isolation.pdp_max30``           4 s          23 s   As above
+``isolation.lru_writes``          4 s          20 s   As above
+``isolation.drrip_writes``        4 s          37 s   As above
+``isolation.pdp_writes``          3 s          31 s   As above
+================================  ===========  =====  ==============================
+
+Together they took 551 of the 1,344 s of the slice's tests in Verilator
+and 529 of the 2,383 s in the event simulator. Each has a time-out of an
+hour in ``make test-long`` (``LONG_TIMEOUT``), where CI gives a test 15
+minutes.
 
 Mutants
 -------

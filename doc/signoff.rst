@@ -21,10 +21,14 @@ Coverage
 
 The target builds the top-level testbench (``dv/tb.f``, ``rtl/atc_slc.f``,
 ``dv/checkers.f`` and ``dv/coverage/cover.f``) with Verilator
-``--coverage-line --coverage-user``, once for ``SET_W`` 7 and once for 10.
-``dv/coverage/run.py`` then runs every test of ``dv/tests/list.txt`` with the
-same runner and plusargs as ``make test``, merges the data files with
-``verilator_coverage --write`` and reads the merged file itself.
+``--coverage-line --coverage-user`` for ``SET_W`` 7 (``COV_BUILDS``).
+``dv/coverage/run.py`` then runs every test of ``dv/tests/list.txt`` at that
+size with the same runner and plusargs as ``make test``, merges the data
+files with ``verilator_coverage --write`` and reads the merged file itself.
+The full-size tests of the list (``random_multi.full_size`` and
+``regs.full_size``) are skipped and named as skipped in the output. A
+coverage build took over eight minutes with three jobs, and with both
+sizes measured the full-size tests added no line, branch or cover point.
 
 Verilator places line points on procedural blocks only, so continuous
 assignments and instances are not counted, and a file of pure wiring
@@ -123,6 +127,14 @@ its lines). Its case table of ageing thresholds has entries for protecting
 distances that traffic through the ports does not reach in the test list;
 the missed lines were not traced one by one. No exclusion is used, so the
 file counts in full.
+
+After the long runs moved to ``dv/tests/long.txt``, ``make coverage
+JOBS=3`` ran the 83 tests of the list, the two full-size tests among them.
+It measured 1858 of 1891 lines (98.3 %), 687 of 688 branches and all 49
+cover points, and the totals stayed the same when the data of the two
+full-size tests was left out, as the target now does. The one line fewer
+than in the table is in ``atc_learn.v`` (56 of 88) and was reached only by
+a test that moved. We have not traced which.
 
 Formal
 ------

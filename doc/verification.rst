@@ -119,6 +119,15 @@ the name only labels a variant, so ``random_multi.few_ids`` runs
 The tests start from a random slice ID and a random reset length, and rely on
 no initial value inside the slice.
 
+CI runs the tests of ``dv/tests/list.txt`` through ``make test``, in
+Verilator and in the event simulator, and the same list again at ``SET_W`` 7
+under ``make coverage``. The mutants take their tests from that list too.
+The long runs are in ``dv/tests/long.txt`` and run only with ``make
+test-long``: the full-size exact runs, the PDP loops over 24 and 40 lines,
+and the isolation variants at twice the specified load. Every feature they
+check is also checked by a test that CI runs, and the known issues list each
+with its reason (Run outside CI).
+
 ==================  =========================================================
 Test                What it checks
 ==================  =========================================================
@@ -515,7 +524,8 @@ stops teaching what it should fails as well:
   three values.
 
 The loop figures below come from the list's seeds at SET_W 7, measured by
-``make test`` on the integrated RTL with the 16-slot sampler. In the
+``make test`` on the integrated RTL with the 16-slot sampler. The 24 and 40
+line loops now run in ``make test-long``. In the
 ``repl_loop`` runs every lookup matched the scoreboard, and in the
 ``pdp_loop`` runs every lookup matched the model and ``PDP_PD`` read the
 loop length.

@@ -21,6 +21,14 @@ def read_list(path):
     return tests
 
 
+def setw_of(args, default):
+    """SET_W build of a test: its @N word, else the default."""
+    for word in args:
+        if word.startswith("@"):
+            return word[1:]
+    return default
+
+
 def read_known(path):
     """Test entries of the known-issues list: lines of the form
     ``* ``name``: reason``; other entries are not tests."""
@@ -41,6 +49,8 @@ def main():
     parser.add_argument("--logdir", required=True)
     parser.add_argument("--label", default="sim")
     parser.add_argument("--only", default="")
+    parser.add_argument("--builds", default="",
+                        help="SET_W builds to run; tests of other builds are skipped")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("command", nargs=argparse.REMAINDER,
@@ -51,6 +61,11 @@ def main():
     if opts.only:
         wanted = set(opts.only.split(","))
         tests = [t for t in tests if t[0] in wanted]
+    skipped = []
+    if opts.builds:
+        builds = set(re.split(r"[\s,]+", opts.builds.strip()))
+        skipped = [t for t in tests if setw_of(t[1], "7") not in builds]
+        tests = [t for t in tests if t not in skipped]
     known = read_known(opts.known)
     os.makedirs(opts.logdir, exist_ok=True)
     if not tests:
@@ -60,6 +75,7 @@ def main():
     running = []
     results = {}
     pending = list(tests)
+    began = time.time()
 
     def launch(name, args):
         seed = "1"
@@ -120,8 +136,12 @@ def main():
             state = f"FAIL (exit {code}, see {log})"
             n_fail += 1
         print(f"{opts.label}: {name:28s} {state} [{seconds:.1f} s]")
+    for name, args in skipped:
+        print(f"{opts.label}: {name:28s} SKIPPED (SET_W {setw_of(args, '7')} "
+              f"is not among the builds {opts.builds})")
     print(f"{opts.label}: {n_known} known failures listed in the known-issues list")
-    print(f"{opts.label}: {n_pass} passed, {n_fail} failed")
+    print(f"{opts.label}: {n_pass} passed, {n_fail} failed in {time.time() - began:.0f} s "
+          f"with {opts.jobs} jobs")
     return 0 if n_fail == 0 else 1
 
 

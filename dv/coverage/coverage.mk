@@ -13,6 +13,11 @@ KNOWN ?= doc/known_issues.rst
 
 COV_DIR := $(BUILD)/coverage
 COV_MIN ?= 90
+
+# Only the 128 KiB build is measured. The full-size tests of the list run in
+# make test alone, because a second coverage build costs CI several minutes
+# and reaches no line that the 128 KiB build misses.
+COV_BUILDS ?= 7
 COV_F := dv/coverage/cover.f
 COV_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) \
@@ -28,7 +33,7 @@ $(COV_DIR)/vl_%/Vtb_slc: $(COV_SRCS)
 	  --top-module tb_slc -Mdir $(COV_DIR)/vl_$* -o Vtb_slc > $(COV_DIR)/vl_$*/build.log 2>&1 \
 	  || { tail -40 $(COV_DIR)/vl_$*/build.log; exit 1; }
 
-coverage: $(COV_DIR)/vl_7/Vtb_slc $(COV_DIR)/vl_10/Vtb_slc
+coverage: $(foreach w,$(COV_BUILDS),$(COV_DIR)/vl_$(w)/Vtb_slc)
 	$(PYTHON) dv/coverage/run.py --list $(TEST_LIST) --known $(KNOWN) --rtl-f $(RTL_F) \
 	  --exclusions dv/coverage/exclusions.txt --out $(COV_DIR) --jobs $(JOBS) --min $(COV_MIN) \
-	  --sim '$(COV_DIR)/vl_{setw}/Vtb_slc'
+	  --builds '$(strip $(COV_BUILDS))' --sim '$(COV_DIR)/vl_{setw}/Vtb_slc'

@@ -109,6 +109,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--sim", required=True, help="simulator binary, {setw} replaced")
+    parser.add_argument("--builds", default="", help="SET_W builds to run, all when empty")
     parser.add_argument("--no-run", action="store_true", help="only merge existing data")
     opts = parser.parse_args()
 
@@ -124,7 +125,7 @@ def main():
                    f"+verilator+rand+reset+2 +verilator+coverage+file+{data_dir}/{{test}}.dat")
         runner = [sys.executable, RUNNER, "--label", "coverage", "--list", opts.list,
                   "--known", opts.known, "--logdir", os.path.join(opts.out, "logs"),
-                  "--jobs", str(opts.jobs), "--", command]
+                  "--jobs", str(opts.jobs), "--builds", opts.builds, "--", command]
         if subprocess.call(runner) != 0:
             problems.append("tests failed under coverage")
 

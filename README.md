@@ -63,7 +63,8 @@ proofs that are bounded rather than unbounded, and runs kept outside CI.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and 128 KiB builds |
-| `make test` | every top-level test in Verilator and in the event simulator |
+| `make test` | every top-level test of `dv/tests/list.txt` in Verilator and in the event simulator |
+| `make test-long` | the long runs of `dv/tests/long.txt` in both simulators (outside CI) |
 | `make unit` | the unit testbenches of `dv/unit`, built and run in Verilator (outside CI) |
 | `make elab` | elaboration checks for latches, loops and undriven or multiply driven nets |
 | `make coverage` | line and branch coverage of the RTL over the test list, and the test plan's cover points |
@@ -103,7 +104,7 @@ The register map for software is `sw/atc_slc_regs.h`.
 | The same loop under PDP, hits from pass 4 | none | 66.7% | `make test` (`repl_loop.pdp`) |
 | Working set with a 4x scan, working-set hits, SRRIP / DRRIP | at least 85% | 87.5% / 87.3% | `make test` (`repl_scan.*`) |
 | Isolation at the specified protected load (a read every 3 cycles, through the room bits), p99 from ARVALID to R, LRU / DRRIP / PDP | at most 16 cycles, equal hit counts | 11 cycles behind a read streamer at MSHR maximum 16 or 30, 9 behind a full-line write streamer, equal hit counts | `make test` (`isolation.*_light`) |
-| Isolation at twice that load (a read every 1.5 cycles) | beyond the specified load | reads wait up to 1,056 cycles for their room bit, p99 126 cycles behind the write streamer (listed) | `make test` (`isolation.*`) |
+| Isolation at twice that load (a read every 1.5 cycles) | beyond the specified load | reads wait up to 1,056 cycles for their room bit, p99 126 cycles behind the write streamer (listed) | `make test-long` (`isolation.*`) |
 | RTL line and branch coverage over the test list | at least 90% | 98.3% lines, 99.9% branches, 49 of 49 cover points | `make coverage` |
 | Mutants (deliberate one-line faults, run on copies) | killed or proved equivalent, at most two waived | 48 killed, 1 proved equivalent, 1 waived, of 50 | `make mutants` |
 | Formal proofs | pass | front-end order and holding buffer, write-back buffer order (unbounded and depth 9), R, B and class round-robin bounds, sweep handshake, port answers once and in per-ID order (bounded, depth 10 reads and 11 writes, narrowed sizes), a line in at most one way and one MSHR and no reserved victim (bounded, depth 14, and depth 10 with four ways) | `make formal` |
@@ -115,7 +116,8 @@ The register map for software is `sw/atc_slc_regs.h`.
 | Routed netlist equal to its RTL | every routed unit | 11 of 11 proved | `make pnr` (`make equiv`) |
 | `smoke` on the synthesized 128 KiB slice from unknown state, control outputs known after reset | passes | passes, no unknown control output in 1,193 cycles | `make pnr` (`make gls`) |
 
-`make synth`, `make pnr`, `make unit` and the Murphi models run outside CI.
+`make synth`, `make pnr`, `make unit`, `make test-long` and the Murphi
+models run outside CI.
 The last `bash .ci/run` in a clean clone with an empty HOME passed in 36
 minutes at commit 2c3058f. The synthesis
 slack is the tool's estimate including the buffers, wires and clock tree that
