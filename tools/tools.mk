@@ -13,8 +13,15 @@ EVENT_SIM_RUN = $(EVENT_SIM) sim --timescale 1ns/1ps -Irtl -Idv/model -Idv/tb \
 	--seed {seed} --two-state=random:{seed} --two-state-module atc_slc \
 	+TEST={test} {args}
 
+# The same for the home node, on the home node's file lists
+HN_EVENT_SIM_RUN = $(EVENT_SIM) sim --timescale 1ns/1ps -Irtl -Idv/hn/model -Idv/hn/tb \
+	-GSET_W={setw} -f $(HN_RTL_F) -f $(HN_CHK_F) -f $(HN_TB_F) --top tb_hn \
+	--seed {seed} --two-state=random:{seed} --two-state-module atc_hn \
+	+TEST={test} {args}
+
 # Elaboration checks for the elab target
 ELAB_RUN = $(SYNTH_TOOL) lint --top atc_slc --rules chip --no-latches -Irtl
+HN_ELAB_RUN = $(SYNTH_TOOL) lint --top atc_hn --rules chip --no-latches -Irtl
 
 # Synthesis at the ASAP7 slow corner with RAM macros, full size and SET_W 7
 # FLOW_HOME must point at OpenROAD-flow-scripts for the platform files.
