@@ -17,6 +17,19 @@ EVENT_LIST := $(TEST_LIST)
 # Set counts of the shipped builds: full size and the 128 KiB layout build
 BUILDS := 10 7
 
+# Home node
+HN_RTL_F := rtl/atc_hn.f
+HN_CHK_F := dv/hn/checkers.f
+HN_TB_F := dv/hn/tb.f
+HN_TEST_LIST := dv/hn/tests/list.txt
+HN_BUILDS := 10 7
+
+# A home node test without @N runs on the two-bit filter, where
+# back-invalidation happens all the time
+HN_DEFAULT_SETW ?= 2
+HN_TEST_SETW := $(sort $(HN_DEFAULT_SETW) $(patsubst @%,%,$(filter @%, \
+	$(shell sed 's/#.*//' $(HN_TEST_LIST) 2>/dev/null))))
+
 include tools/tools.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
@@ -25,31 +38,44 @@ include dv/mutants/mutants.mk
 VERILATOR ?= verilator
 SLANG ?= slang
 VL_WARN := -Wall -Wno-DECLFILENAME
-VL_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) \
-	-Irtl -Idv/model -Idv/tb
+VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) -Irtl
+VL_TB_FLAGS := $(VL_FLAGS) -Idv/model -Idv/tb
+VL_HN_FLAGS := $(VL_FLAGS) -Idv/hn/model -Idv/hn/tb
 
-.PHONY: all lint test test-long test-verilator test-event test-long-verilator test-long-event \
+.PHONY: all lint test test-slice test-hn test-long test-verilator test-event \
+	test-hn-verilator test-hn-event test-long-verilator test-long-event check-hn-list \
 	unit elab model synth synth-small pnr equiv gls clean help
 
 all: lint test elab
 
 help:
-	@echo "make lint | test | test-long | unit | elab | coverage | formal | mutants | model"
-	@echo "     synth | synth-small | pnr | equiv | gls | clean"
+	@echo "make lint | test | test-slice | test-hn | test-long | unit | elab | coverage | formal"
+	@echo "     mutants | model | synth | synth-small | pnr | equiv | gls | clean"
 
 # Lint every shipped build with Verilator and slang
 lint:
 	@set -e; for w in $(BUILDS); do \
-	  echo "lint: verilator SET_W=$$w"; \
+	  echo "lint: verilator atc_slc SET_W=$$w"; \
 	  $(VERILATOR) --lint-only $(VL_WARN) -Irtl -GSET_W=$$w -f $(RTL_F) --top-module atc_slc; \
-	  echo "lint: slang SET_W=$$w"; \
+	  echo "lint: slang atc_slc SET_W=$$w"; \
 	  $(SLANG) -q -Irtl -GSET_W=$$w -f $(RTL_F) --top atc_slc; \
+	done
+	@set -e; for w in $(HN_BUILDS); do \
+	  echo "lint: verilator atc_hn SET_W=$$w"; \
+	  $(VERILATOR) --lint-only $(VL_WARN) -Irtl -GSET_W=$$w -f $(HN_RTL_F) --top-module atc_hn; \
+	  echo "lint: slang atc_hn SET_W=$$w"; \
+	  $(SLANG) -q -Irtl -GSET_W=$$w -f $(HN_RTL_F) --top atc_hn; \
 	done
 	@echo "lint: passed"
 
-# Self-checking tests in both simulators, and the long runs that CI leaves out
-test: test-verilator test-event
+# Self-checking tests in both simulators. test-slice and test-hn run one
+# block's list, and test-long the slice's long runs, which CI leaves out.
+test: test-slice test-hn
+
+test-slice: test-verilator test-event
+
+test-hn: test-hn-verilator test-hn-event
 
 test-long: test-long-verilator test-long-event
 
@@ -80,6 +106,28 @@ test-long-event:
 	$(PYTHON) dv/run_tests.py --label long-event --list $(LONG_LIST) --known $(KNOWN) \
 	  --logdir $(BUILD)/logs_long_ev --jobs $(JOBS) --timeout $(LONG_TIMEOUT) -- '$(EVENT_SIM_RUN)'
 
+# Home node tests. A missing or empty list fails before anything is built.
+check-hn-list:
+	@sed 's/#.*//' $(HN_TEST_LIST) 2>/dev/null | grep -q '[^[:space:]]' \
+	  || { echo "test-hn: FAILED: no tests in $(HN_TEST_LIST)"; exit 1; }
+
+$(BUILD)/vl_hn_%/Vtb_hn: $(shell cat $(HN_RTL_F) $(HN_CHK_F) $(HN_TB_F) 2>/dev/null | grep -v '^[-+#]') \
+	$(wildcard rtl/*.vh dv/hn/model/*.sv dv/hn/tb/*.svh dv/hn/tb/*.sv dv/hn/checkers/*.sv) | check-hn-list
+	@mkdir -p $(BUILD)/vl_hn_$*
+	$(VERILATOR) $(VL_HN_FLAGS) -GSET_W=$* -f $(HN_RTL_F) -f $(HN_CHK_F) -f $(HN_TB_F) \
+	  --top-module tb_hn -Mdir $(BUILD)/vl_hn_$* -o Vtb_hn > $(BUILD)/vl_hn_$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/vl_hn_$*/build.log; exit 1; }
+
+test-hn-verilator: check-hn-list $(foreach w,$(HN_TEST_SETW),$(BUILD)/vl_hn_$(w)/Vtb_hn)
+	$(PYTHON) dv/run_tests.py --label hn-verilator --list $(HN_TEST_LIST) --known $(KNOWN) \
+	  --default-setw $(HN_DEFAULT_SETW) --logdir $(BUILD)/logs_hn_vl --jobs $(JOBS) -- \
+	  '$(BUILD)/vl_hn_{setw}/Vtb_hn +TEST={test} {args} +verilator+seed+{seed} +verilator+rand+reset+2'
+
+test-hn-event: check-hn-list
+	$(PYTHON) dv/run_tests.py --label hn-event --list $(HN_TEST_LIST) --known $(KNOWN) \
+	  --default-setw $(HN_DEFAULT_SETW) --logdir $(BUILD)/logs_hn_ev --jobs $(JOBS) -- \
+	  '$(HN_EVENT_SIM_RUN)'
+
 # Unit testbenches of dv/unit, each built by the command on its first line.
 # They share JOBS compile jobs, two to a bench.
 UNIT_TIMEOUT ?= 300
@@ -91,8 +139,12 @@ unit:
 # Elaboration checks: no latch, loop, undriven or multiply driven net
 elab:
 	@set -e; for w in $(BUILDS); do \
-	  echo "elab: SET_W=$$w"; \
+	  echo "elab: atc_slc SET_W=$$w"; \
 	  $(ELAB_RUN) -GSET_W=$$w -f $(RTL_F); \
+	done
+	@set -e; for w in $(HN_BUILDS); do \
+	  echo "elab: atc_hn SET_W=$$w"; \
+	  $(HN_ELAB_RUN) -GSET_W=$$w -f $(HN_RTL_F); \
 	done
 	@echo "elab: passed"
 

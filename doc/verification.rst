@@ -126,7 +126,8 @@ The long runs are in ``dv/tests/long.txt`` and run only with ``make
 test-long``: the full-size exact runs, the PDP loops over 24 and 40 lines,
 and the isolation variants at twice the specified load. Every feature they
 check is also checked by a test that CI runs, and the known issues list each
-with its reason (Run outside CI).
+with its reason (Run outside CI). ``make test`` also runs the home node's
+list, and ``make test-slice`` runs the slice's list alone.
 
 ==================  =========================================================
 Test                What it checks

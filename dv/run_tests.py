@@ -53,10 +53,15 @@ def main():
                         help="SET_W builds to run; tests of other builds are skipped")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--default-setw", default="7",
+                        help="SET_W build of a test without @N")
     parser.add_argument("command", nargs=argparse.REMAINDER,
                         help="command; {test} {args} {seed} {setw} {log} are replaced")
     opts = parser.parse_args()
     template = " ".join(opts.command).lstrip("- ")
+    if not os.path.isfile(opts.list):
+        print(f"{opts.label}: FAILED: test list {opts.list} not found")
+        return 1
     tests = read_list(opts.list)
     if opts.only:
         wanted = set(opts.only.split(","))
@@ -64,12 +69,12 @@ def main():
     skipped = []
     if opts.builds:
         builds = set(re.split(r"[\s,]+", opts.builds.strip()))
-        skipped = [t for t in tests if setw_of(t[1], "7") not in builds]
+        skipped = [t for t in tests if setw_of(t[1], opts.default_setw) not in builds]
         tests = [t for t in tests if t not in skipped]
     known = read_known(opts.known)
     os.makedirs(opts.logdir, exist_ok=True)
     if not tests:
-        print(f"{opts.label}: no tests selected")
+        print(f"{opts.label}: FAILED: no tests selected from {opts.list}")
         return 1
 
     running = []
@@ -79,7 +84,7 @@ def main():
 
     def launch(name, args):
         seed = "1"
-        setw = "7"
+        setw = opts.default_setw
         plusargs = []
         for word in args:
             if word.startswith("@"):
@@ -137,7 +142,7 @@ def main():
             n_fail += 1
         print(f"{opts.label}: {name:28s} {state} [{seconds:.1f} s]")
     for name, args in skipped:
-        print(f"{opts.label}: {name:28s} SKIPPED (SET_W {setw_of(args, '7')} "
+        print(f"{opts.label}: {name:28s} SKIPPED (SET_W {setw_of(args, opts.default_setw)} "
               f"is not among the builds {opts.builds})")
     print(f"{opts.label}: {n_known} known failures listed in the known-issues list")
     print(f"{opts.label}: {n_pass} passed, {n_fail} failed in {time.time() - began:.0f} s "
