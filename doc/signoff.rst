@@ -447,6 +447,13 @@ Measured with ``make formal`` in a CI run (a clean clone, ``bash .ci/run``)
 at commit 2c3058f. Each task must end in PASS, and an undecided proof fails
 the target unless the task is listed in the known issues. The 22 tasks took 472 s together.
 
+The target now runs ``FORMAL_PARALLEL`` tasks at a time (``JOBS`` by
+default) and prints the result lines in list order once all have ended.
+With three at a time on a shared machine (load about 12 on eight cores),
+the 22 tasks passed in 339 s, where their own times added up to 994 s. The
+longest was ``lines.sby rows`` at 200 s, and on eight cores the target
+cannot end sooner than its longest task.
+
 =============  =========  ===================================  =======  ======
 File           Task       Kind                                 Result   Time
 =============  =========  ===================================  =======  ======

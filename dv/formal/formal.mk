@@ -11,21 +11,33 @@ FORMAL_JOBS += resp:rd_prove resp:rd_cover resp:wr_prove resp:wr_cover arb:prove
 	regs:prove regs:cover lines:cam lines:rows lines:cover
 FORMAL_JOBS += ports:rd_bmc ports:rd_cover ports:wr_bmc ports:wr_cover
 
+FORMAL_PARALLEL ?= $(JOBS)
+
 .PHONY: formal
 
+# The tasks run FORMAL_PARALLEL at a time, each writing its result line
+# beside its log, and the lines are printed in list order at the end
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@status=0; for job in $(FORMAL_JOBS); do \
-	  file=$${job%%:*}; task=$${job##*:}; dir=$(FORMAL_DIR)/$${file}_$${task}; \
-	  start=$$(date +%s); \
+	@rm -f $(FORMAL_DIR)/*.result
+	@start=$$(date +%s); \
+	printf '%s\n' $(FORMAL_JOBS) | xargs -P $(FORMAL_PARALLEL) -I @ sh -c '\
+	  job=@; file=$${job%%:*}; task=$${job##*:}; dir=$(FORMAL_DIR)/$${file}_$${task}; \
+	  begin=$$(date +%s); \
 	  if (cd dv/formal && $(SBY) -f -d $$dir $$file.sby $$task > $$dir.log 2>&1); then \
 	    result=PASS; \
 	  elif grep -q "^\* \`\`formal.$$file.$$task\`\`" $(KNOWN); then \
 	    result="KNOWN FAIL (listed in the known issues, see $$dir.log)"; \
 	  else \
-	    result="FAIL (see $$dir.log)"; status=1; \
+	    result="FAIL (see $$dir.log)"; \
 	  fi; \
-	  echo "formal: $$file $$task $$result [$$(( $$(date +%s) - start )) s]"; \
+	  echo "formal: $$file $$task $$result [$$(( $$(date +%s) - begin )) s]" > $$dir.result'; \
+	status=0; for job in $(FORMAL_JOBS); do \
+	  dir=$(FORMAL_DIR)/$${job%%:*}_$${job##*:}; \
+	  if [ -f $$dir.result ]; then cat $$dir.result; \
+	  else echo "formal: $$job gave no result"; status=1; fi; \
+	  grep -q " FAIL (see" $$dir.result 2>/dev/null && status=1; \
 	done; \
+	echo "formal: $(words $(FORMAL_JOBS)) tasks in $$(( $$(date +%s) - start )) s, $(FORMAL_PARALLEL) at a time"; \
 	if [ $$status -eq 0 ]; then echo "formal: passed"; else echo "formal: FAILED"; fi; \
 	exit $$status
