@@ -120,7 +120,10 @@ The register map for software is `sw/atc_slc_regs.h`.
 `make synth`, `make pnr`, `make unit`, `make test-long` and the Murphi
 models run outside CI.
 The last `bash .ci/run` in a clean clone with an empty HOME passed in 36
-minutes at commit 2c3058f. The synthesis
+minutes at commit 2c3058f. The long runs have since left CI and the proofs
+run in parallel. From stage times measured on a shared machine we expect
+about 18 minutes on eight cores and about 70 on two, which no CI run has
+confirmed yet. The synthesis
 slack is the tool's estimate including the buffers, wires and clock tree that
 layout will add; before that repair the worst slack is -700 ps, because
 wide nets carry no buffers yet. The 128 KiB build is laid out unit by unit
