@@ -1,5 +1,4 @@
--- Home node messages: two caching nodes, one non-caching node, two lines in
--- one filter set of one way, every channel unordered
+-- Home node coherence messages over unordered channels
 
 const
   CNODES: 2;

@@ -1,5 +1,4 @@
--- Home node filter pipeline of one set, cycle by cycle: line queues, issue,
--- S1 to S3, the BIB, parks and wake-ups
+-- Home node filter pipeline of one set, cycle by cycle
 
 const
   ENTRIES: 3;
