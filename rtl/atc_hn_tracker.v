@@ -321,13 +321,13 @@ module atc_hn_tracker #(
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
       alloc_oh[i] = alloc_fire && alloc_idx_reg == i[HN_TRK_W-1:0];
-      iss_oh[i] = iss_fire && iss_sel_idx == i[HN_TRK_W-1:0];
       s3_oh[i] = s3_valid && s3_idx == i[HN_TRK_W-1:0];
       snp_oh[i] = snp_done_valid && snp_done_id == i[HN_SID_W-1:0] && snp_pend_reg[i];
       rd_oh[i] = rd_done_valid && rd_done_id == i[HN_SID_W-1:0] && rd_out_reg[i];
       wr_oh[i] = wr_done_valid && wr_done_id == i[HN_SID_W-1:0] && wr_out_reg[i];
       ack_oh[i] = ack_valid && ack_idx == i[HN_TRK_W-1:0];
     end
+    iss_oh = iss_sel & {N{iss_fire}};
     s3_act_oh = s3_oh & {N{s3_active}};
     s3_park_oh = s3_oh & {N{!s3_active}};
     s3_requeue_oh = s3_park_oh & (woken_reg | {N{wake_event}});
