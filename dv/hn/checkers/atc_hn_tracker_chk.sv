@@ -1,7 +1,6 @@
 // Assertions on the home node tracker: handshakes, lookups, line queues and retire
 
 module atc_hn_tracker_chk #(
-    parameter int SET_W = 10,
     // A lookup returns from S3 within this many cycles of its issue
     parameter int LOOKUP_BOUND = 256
 ) (
@@ -10,7 +9,6 @@ module atc_hn_tracker_chk #(
     input logic        alloc_valid,
     input logic        alloc_ready,
     input logic [ 5:0] alloc_idx,
-    input logic [38:0] alloc_laddr,
     input logic        alloc_err,
     input logic [ 6:0] free_count,
     input logic        iss_valid,
@@ -181,7 +179,7 @@ module atc_hn_tracker_chk #(
     end
     for (int i = 0; i < N; i++) begin
       automatic int preds = 0;
-      automatic int j = next_idx_reg[i];
+      automatic logic [5:0] j = next_idx_reg[i];
       if (valid_reg[i] && !err_reg[i] && has_next_reg[i]) begin
         if (!valid_reg[j] || err_reg[j] || head_reg[j] || laddr_reg[j] != laddr_reg[i] ||
             stamp[j] <= stamp[i]) begin
@@ -329,4 +327,4 @@ module atc_hn_tracker_chk #(
 
 endmodule
 
-bind atc_hn_tracker atc_hn_tracker_chk #(.SET_W(SET_W)) u_chk (.*);
+bind atc_hn_tracker atc_hn_tracker_chk u_chk (.*);
