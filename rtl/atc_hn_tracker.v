@@ -297,7 +297,6 @@ module atc_hn_tracker #(
   reg  [HN_ERR_REC_W-1:0] err_rec_reg;
   wire                    ack_bad;
 
-  // ---------------------------------------------------------------------
   // Event decode
 
   assign alloc_fire = alloc_valid && alloc_ready_reg;
@@ -333,7 +332,6 @@ module atc_hn_tracker #(
     s3_requeue_oh = s3_park_oh & (woken_reg | {N{wake_event}});
   end
 
-  // ---------------------------------------------------------------------
   // Line match at allocation
 
   // A tail retiring in this cycle takes no successor, so the new entry
@@ -354,7 +352,6 @@ module atc_hn_tracker #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // Parks and wake-ups
 
   assign retire_plan = plan_reg[retire_idx];
@@ -372,7 +369,6 @@ module atc_hn_tracker #(
     park_wake = park_wake & park_reg;
   end
 
-  // ---------------------------------------------------------------------
   // Entry state
 
   always @* begin
@@ -427,7 +423,6 @@ module atc_hn_tracker #(
                              ~wr_need_reg & ~wr_out_reg));
   end
 
-  // ---------------------------------------------------------------------
   // Free entries and allocation
 
   always @* begin
@@ -443,7 +438,6 @@ module atc_hn_tracker #(
   assign free_count = free_count_reg;
   assign idle = !(|valid_reg);
 
-  // ---------------------------------------------------------------------
   // Issue arbiter
 
   // Bit j of row i of the age matrix is set when entry j was allocated
@@ -514,7 +508,6 @@ module atc_hn_tracker #(
   assign iss_laddr = laddr_reg[iss_sel_idx];
   assign iss_cls = cls_reg[iss_sel_idx];
 
-  // ---------------------------------------------------------------------
   // Busy ways of the set in S2
 
   always @* begin
@@ -526,7 +519,6 @@ module atc_hn_tracker #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // Slice reads and writes
 
   assign ar_valid = pick_valid[CH_AR];
@@ -541,7 +533,6 @@ module atc_hn_tracker #(
   assign aw_laddr = laddr_reg[aw_idx];
   assign aw_cls = cls_reg[aw_idx];
 
-  // ---------------------------------------------------------------------
   // Completions
 
   assign cmp_valid = pick_valid[CH_CMP];
@@ -574,14 +565,12 @@ module atc_hn_tracker #(
 
   assign cmp_expects_ack = cmp_plan[PLAN_ACK] && !cmp_err;
 
-  // ---------------------------------------------------------------------
   // Retire
 
   assign retire_valid = pick_valid[CH_RETIRE];
   assign retire_oh = pick_grant[CH_RETIRE];
   assign retire_idx = encode(retire_oh);
 
-  // ---------------------------------------------------------------------
   // Round-robin channels
 
   always @* begin
@@ -604,14 +593,12 @@ module atc_hn_tracker #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // CompAck that no entry expects
 
   assign ack_bad   = ack_valid && !ack_need_reg[ack_idx];
   assign err_valid = err_valid_reg;
   assign err_rec   = err_rec_reg;
 
-  // ---------------------------------------------------------------------
   // Registers
 
   always @(posedge clk) begin
