@@ -320,6 +320,17 @@ module tb_hn_tracker #(
     return ways;
   endfunction
 
+  // Line k of a test sits in one of four sets (two at SET_W 1), so that
+  // lines meet in a set at every set count
+  function automatic bit [HN_LADDR_W-1:0] line_addr(int k);
+    int set_bits = SET_W < 2 ? SET_W : 2;
+    bit [HN_LADDR_W-1:0] laddr;
+    laddr = HN_LADDR_W'(k >> set_bits) << SET_W;
+    laddr = laddr | HN_LADDR_W'(k & ((1 << set_bits) - 1));
+    laddr[28+:8] = 8'h5a;
+    return laddr;
+  endfunction
+
   function automatic int free_entries();
     int n = 0;
     for (int i = 0; i < N; i++) if (!m_valid[i]) n++;
@@ -359,7 +370,7 @@ module tb_hn_tracker #(
     int bib;
     bit [HN_PLAN_W-1:0] plan;
   } result_t;
-  result_t script[int][$];
+  result_t script[bit [HN_LADDR_W-1:0]][$];
 
   function automatic void push_event(ref event_t q[$], event_t e);
     int k = 0;
@@ -394,8 +405,9 @@ module tb_hn_tracker #(
     result_t r;
     int roll;
     int b;
-    int line = m_laddr[i][19:0];
-    if (script.exists(line) && script[line].size() != 0) return script[line].pop_front();
+    if (script.exists(m_laddr[i]) && script[m_laddr[i]].size() != 0) begin
+      return script[m_laddr[i]].pop_front();
+    end
     r.out = OUT_ACTIVE;
     r.bib = 0;
     r.plan = random_plan();
@@ -429,8 +441,7 @@ module tb_hn_tracker #(
     alloc_op = $urandom_range(6);
     alloc_src = $urandom_range(31);
     alloc_txn = $urandom_range(255);
-    alloc_laddr = $urandom_range(lines - 1);
-    alloc_laddr[20+:8] = 8'h5a;
+    alloc_laddr = line_addr($urandom_range(lines - 1));
     alloc_cls = $urandom_range(classes - 1);
     alloc_err = chance(p_alloc_err);
     if (alloc_err && chance(30)) alloc_op = 3'd7;
@@ -870,8 +881,7 @@ module tb_hn_tracker #(
     alloc_op = op;
     alloc_src = 3;
     alloc_txn = 8'h40 + line;
-    alloc_laddr = line;
-    alloc_laddr[20+:8] = 8'h5a;
+    alloc_laddr = line_addr(line);
     alloc_cls = cls;
     alloc_err = 0;
   endtask
@@ -1059,11 +1069,11 @@ module tb_hn_tracker #(
       // to line 2 in between. Line 1 must issue in allocation order although
       // classes 9 and 5 come first in the round-robin after class 12.
       2: begin
-        script[1].push_back(active_plan(1, RD_NODATA, WR_NONE, 1));
-        script[1].push_back(active_plan(0, RD_NOW, WR_NONE, 1));
-        script[1].push_back(active_plan(0, RD_NOW, WR_NONE, 0));
-        script[1].push_back(active_plan(0, RD_NONE, WR_NOW, 0));
-        script[2].push_back(active_plan(0, RD_NONE, WR_NOW, 0));
+        script[line_addr(1)].push_back(active_plan(1, RD_NODATA, WR_NONE, 1));
+        script[line_addr(1)].push_back(active_plan(0, RD_NOW, WR_NONE, 1));
+        script[line_addr(1)].push_back(active_plan(0, RD_NOW, WR_NONE, 0));
+        script[line_addr(1)].push_back(active_plan(0, RD_NONE, WR_NOW, 0));
+        script[line_addr(2)].push_back(active_plan(0, RD_NONE, WR_NOW, 0));
         put(1, 12);
       end
       3: put(1, 9);
@@ -1078,11 +1088,11 @@ module tb_hn_tracker #(
       // real until entry 7 of the BIB is freed. Lookups take three cycles
       // here, so it issues at 301, 305, 309 and 313.
       300: begin
-        script[3].push_back(park(OUT_PARK_BIB, 7));
-        script[3].push_back(park(OUT_PARK_BIB, 7));
-        script[3].push_back(park(OUT_PARK_FULL, 0));
-        script[3].push_back(park(OUT_PARK_BIB, 7));
-        script[3].push_back(active_plan(0, RD_NOW, WR_NONE, 0));
+        script[line_addr(3)].push_back(park(OUT_PARK_BIB, 7));
+        script[line_addr(3)].push_back(park(OUT_PARK_BIB, 7));
+        script[line_addr(3)].push_back(park(OUT_PARK_FULL, 0));
+        script[line_addr(3)].push_back(park(OUT_PARK_BIB, 7));
+        script[line_addr(3)].push_back(active_plan(0, RD_NOW, WR_NONE, 0));
         put(3, 2);
         directed_step = 2;
       end
