@@ -62,6 +62,7 @@ module atc_hn_tracker_chk #(
     input logic [38:0] laddr_reg     [64],
     input logic [ 5:0] next_idx_reg  [64],
     input logic [63:0] link_oh,
+    input logic [63:0] retire_req,
     input logic [63:0] retire_oh,
     input logic        retire_valid,
     input logic [ 5:0] retire_idx
@@ -304,6 +305,21 @@ module atc_hn_tracker_chk #(
                        !wr_open[retire_idx] && !rd_planned[retire_idx] &&
                        !wr_planned[retire_idx] && !ack_wait[retire_idx] &&
                        !looking[retire_idx]);
+
+  // Retires take turns, so a ready entry waits less than one round
+  int unsigned retire_wait[N];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < N; i++) begin
+      if (!rst_n || !retire_req[i] || retire_oh[i]) retire_wait[i] <= 0;
+      else retire_wait[i] <= retire_wait[i] + 1;
+    end
+  end
+
+  for (genvar g = 0; g < N; g++) begin : g_retire_turn
+    a_retire_turn :
+    assert property (@(posedge clk) disable iff (!rst_n) retire_wait[g] < N);
+  end
 
   // Completions name a valid entry that has not completed yet
   a_cmp_entry :

@@ -1065,7 +1065,7 @@ module tb_hn_tracker #(
     wr_done_valid = wr_done_valid && wr_done_id < N;
     iss_ready = 1;
     case (now)
-      // Four requests to line 1 from three classes, one a cycle, with one
+      // Five requests to line 1 from four classes, one a cycle, with one
       // to line 2 in between. Line 1 must issue in allocation order although
       // classes 9 and 5 come first in the round-robin after class 12.
       2: begin
@@ -1079,8 +1079,12 @@ module tb_hn_tracker #(
       3: put(1, 9);
       4: put(2, 0);
       5: put(1, 5);
-      6: begin
-        put(1, 12, REQ_WRITE_BACK);
+      6: put(1, 12, REQ_WRITE_BACK);
+      // The same node reads the line back from another class, which must
+      // not pass its WriteBack
+      7: begin
+        script[line_addr(1)].push_back(active_plan(0, RD_NOW, WR_NONE, 1));
+        put(1, 4);
         directed_step = 1;
       end
       // Line 3 parks with a BIB free in its issue cycle, then with one
