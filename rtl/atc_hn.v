@@ -345,6 +345,8 @@ module atc_hn #(
       .cmp_op        (cmp_op),
       .cmp_grant     (cmp_grant),
       .cmp_err       (cmp_err),
+      .cmp_left_valid(m_cmp_valid && m_cmp_ready),
+      .cmp_left_idx  (m_cmp_home_id),
       .ack_valid     (ack_valid),
       .ack_idx       (ack_idx),
       .idle          (trk_idle),

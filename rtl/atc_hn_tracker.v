@@ -80,6 +80,9 @@ module atc_hn_tracker #(
     output reg        cmp_op,
     output reg  [1:0] cmp_grant,
     output reg        cmp_err,
+    // The completion left on m_cmp
+    input  wire       cmp_left_valid,
+    input  wire [5:0] cmp_left_idx,
 
     // CompAck
     input wire       ack_valid,
@@ -177,6 +180,7 @@ module atc_hn_tracker #(
   reg  [           N-1:0] wr_out_reg;
   reg  [           N-1:0] wr_err_reg;
   reg  [           N-1:0] cmp_sent_reg;
+  reg  [           N-1:0] cmp_out_reg;
   reg  [           N-1:0] ack_need_reg;
   reg  [           N-1:0] snp_pend_next;
   reg  [           N-1:0] snp_dirty_next;
@@ -187,6 +191,8 @@ module atc_hn_tracker #(
   reg  [           N-1:0] wr_out_next;
   reg  [           N-1:0] wr_err_next;
   reg  [           N-1:0] cmp_sent_next;
+  reg  [           N-1:0] cmp_out_next;
+  reg  [           N-1:0] cmp_left_oh;
   reg  [           N-1:0] ack_need_next;
 
   // Entry payload
@@ -325,6 +331,7 @@ module atc_hn_tracker #(
       rd_oh[i] = rd_done_valid && rd_done_id == i[HN_SID_W-1:0] && rd_out_reg[i];
       wr_oh[i] = wr_done_valid && wr_done_id == i[HN_SID_W-1:0] && wr_out_reg[i];
       ack_oh[i] = ack_valid && ack_idx == i[HN_TRK_W-1:0];
+      cmp_left_oh[i] = cmp_left_valid && cmp_left_idx == i[HN_TRK_W-1:0];
     end
     iss_oh = iss_sel & {N{iss_fire}};
     s3_act_oh = s3_oh & {N{s3_active}};
@@ -407,6 +414,7 @@ module atc_hn_tracker #(
     wr_err_next = (wr_err_reg & ~retire_oh) | (wr_oh & {N{wr_done_err}});
 
     cmp_sent_next = (cmp_sent_reg & ~retire_oh) | (cmp_grant_oh & {N{cmp_fire}});
+    cmp_out_next = (cmp_out_reg & ~cmp_left_oh) | (cmp_grant_oh & {N{cmp_fire}});
     ack_need_next = (ack_need_reg & ~ack_oh) | (cmp_grant_oh & {N{cmp_fire && cmp_expects_ack}});
   end
 
@@ -418,7 +426,7 @@ module atc_hn_tracker #(
               (err_reg | (active_reg & ~snp_pend_reg & ~rd_need_reg & ~rd_out_reg &
                           ~(after_b & (wr_need_reg | wr_out_reg))));
 
-    retire_req = valid_reg & cmp_sent_reg & ~ack_need_reg &
+    retire_req = valid_reg & cmp_sent_reg & ~cmp_out_reg & ~ack_need_reg &
                  (err_reg | (active_reg & ~snp_pend_reg & ~rd_need_reg & ~rd_out_reg &
                              ~wr_need_reg & ~wr_out_reg));
   end
@@ -621,6 +629,7 @@ module atc_hn_tracker #(
       wr_out_reg       <= {N{1'b0}};
       wr_err_reg       <= {N{1'b0}};
       cmp_sent_reg     <= {N{1'b0}};
+      cmp_out_reg      <= {N{1'b0}};
       ack_need_reg     <= {N{1'b0}};
       alloc_ready_reg  <= 1'b1;
       alloc_idx_reg    <= {HN_TRK_W{1'b0}};
@@ -660,6 +669,7 @@ module atc_hn_tracker #(
       wr_out_reg       <= wr_out_next;
       wr_err_reg       <= wr_err_next;
       cmp_sent_reg     <= cmp_sent_next;
+      cmp_out_reg      <= cmp_out_next;
       ack_need_reg     <= ack_need_next;
       alloc_ready_reg  <= alloc_ready_next;
       alloc_idx_reg    <= alloc_idx_next;
