@@ -356,7 +356,14 @@ the decision table and the absence of deadlock depend on them.
 * It issues ReadUnique, ReadOnce and WriteUnique only for lines it does not
   hold. A non-caching node never holds a line. Clean lines may be dropped
   silently.
-* It answers snoops as the table of snoops above shows.
+* It answers snoops as the table of snoops above shows. A line in its fill
+  buffer answers as the granted state would in the cache: SnpShared turns E
+  or M into S and gives the line, and SnpInvalidate drops it, with the line
+  if it is M. A clean copy in its write-back buffer answers SnpShared and
+  SnpInvalidate with I and no line.
+* Its requests for one line reach the home node in the order it sent them.
+  A node that cannot rely on that order must not send a request for a line
+  while its own WriteBack or Evict of that line waits for its Comp.
 * A snoop response comes at the earliest in the cycle after the snoop's
   handshake, and a CompAck at the earliest in the cycle after its
   completion's handshake.
@@ -555,8 +562,9 @@ channel, where it leaves in its turn. The rest follows these rules.
   data sends its CompData S after the responses, without waiting for its
   write.
 * Retire. A transaction retires when all its snoop responses, the R or B of
-  every slice access it made, its completion handshake and its CompAck (if
-  one is expected) are in. Only then is the next request of its line looked
+  every slice access it made, its completion's handshake on ``m_cmp`` and its
+  CompAck (if one is expected) are in. Its tracker entry, and so its home ID
+  and snoop ID, can be taken by a new request from the next cycle on. Only then is the next request of its line looked
   up, so a later transaction never overtakes a write to the slice or a line
   still on its way to a node.
 
@@ -564,6 +572,11 @@ Every transaction makes at most one slice access and sends at most one
 snoop. Because a line has at most one active transaction, and a line in the
 BIB has none, at most one snoop and at most one slice access of a line are
 outstanding at any time.
+
+A ReadOnce returns the line as it was when the home node got it, from the
+owner's response or from the slice. An owner keeps its line after SnpOnce
+and may store to it again before the CompData reaches the reader, so the
+reader can see a value that is already older than the owner's.
 
 Back-invalidation
 -----------------
@@ -606,7 +619,9 @@ Requests to one filter set
 
 Lookups of one set act in lookup order, and each sees the filter and NRU
 state that every earlier lookup left, including the lookup in the cycle
-before it. Back-to-back lookups of one set therefore have the same outcome as
+before it. This holds for every opcode: a WriteBack, ReadOnce, WriteUnique or
+Evict looked up in the cycle after the lookup that evicted its line to the
+BIB waits for the BIB entry like an allocating request. Back-to-back lookups of one set therefore have the same outcome as
 lookups far apart. In particular, a line evicted by one lookup is in the BIB
 for every later lookup, including the next cycle's, and a request for it
 waits.
@@ -632,8 +647,11 @@ Resources
 Only the intake waits for free entries. A tracker or BIB entry waits only
 for snoop responses, the slice, the completion channel and CompAck, and the
 requester rules keep each of these independent of new requests. With the
-requester rules kept and a slice that answers every access, every request
-therefore completes.
+requester rules kept and a slice that answers every access, no set of
+requests can wait on each other for ever. A request that waits for a way or
+for a BIB entry has no bound on its wait, however: a later request of
+another line can take the way or the entry that its wake-up was for, and in
+the worst case this can repeat for as long as such requests keep coming.
 
 What is free
 ~~~~~~~~~~~~
