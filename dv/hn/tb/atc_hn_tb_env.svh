@@ -1,0 +1,544 @@
+// Interconnect, port monitors and register access around the home node
+
+class atc_hn_response;
+  int src;
+  int id;
+  int kept;
+  bit data_valid;
+  bit dirty;
+  bit [511:0] data;
+endclass
+
+// One handshake as the tests look at it afterwards
+class atc_hn_seen;
+  longint cycle;
+  int op;
+  int node;
+  int txn;
+  int id;
+  bit [15:0] targets;
+  bit [47:0] addr;
+  int state;
+  bit error;
+  bit [511:0] data;
+  bit [63:0] strb;
+endclass
+
+class atc_hn_env;
+  virtual atc_hn_if vif;
+  atc_hn_ref model;
+  atc_hn_mem mem;
+  atc_hn_node nodes[HN_NODES];
+
+  int set_w;
+  bit [2:0] slice_id;
+  string test_name;
+  longint cycle;
+  int unsigned errors;
+  int unsigned error_completions;
+  bit verbose;
+
+  // Interconnect settings
+  bit hold_node[HN_NODES];
+  int snp_ready_pct;
+  int cmp_ready_pct;
+  int req_gap_pct;
+
+  // Interconnect state
+  atc_hn_txn req_cur;
+  int req_next;
+  atc_hn_response srsp_q[$];
+  atc_hn_response srsp_cur;
+  int ack_q[$];
+  int ack_cur;
+  bit [15:0] snp_pending[HN_SLOTS];
+
+  // Line order and latest stores
+  atc_hn_txn line_q[bit [47:0]][$];
+  int line_ack[bit [47:0]];
+  bit [47:0] ack_line[int];
+  bit [511:0] history[bit [47:0]][$];
+  bit poisoned[bit [47:0]];
+  longint unsigned store_count;
+
+  // Handshake logs for directed checks and figures
+  atc_hn_seen req_log[$];
+  atc_hn_seen snp_log[$];
+  atc_hn_seen srsp_log[$];
+  atc_hn_seen cmp_log[$];
+  atc_hn_seen ar_log[$];
+  atc_hn_seen r_log[$];
+  atc_hn_seen aw_log[$];
+  longint cmp_rise_log[$];
+  bit cmp_valid_last;
+  int unsigned cmp_count;
+  bit logging;
+
+  // Watchdog
+  longint last_progress;
+  longint watchdog_limit;
+  longint cycle_limit;
+
+  function new(virtual atc_hn_if vif, int set_w, bit [2:0] slice_id);
+    this.vif = vif;
+    this.set_w = set_w;
+    this.slice_id = slice_id;
+    model = new(set_w);
+    mem = new(vif, this);
+    foreach (nodes[n]) nodes[n] = new(this, n);
+    snp_ready_pct = 80;
+    cmp_ready_pct = 80;
+    req_gap_pct = 0;
+    req_next = 0;
+    ack_cur = -1;
+    watchdog_limit = 5000;
+    cycle_limit = 2_000_000;
+    logging = 1;
+  endfunction
+
+  function void error(string message);
+    errors++;
+    $error("[cycle %0d] %s", cycle, message);
+  endfunction
+
+  function void note(string message);
+    if (verbose) $display("[cycle %0d] %s", cycle, message);
+  endfunction
+
+  function bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // Addresses
+  function bit [47:0] line_addr(bit [38:0] laddr);
+    return {laddr, slice_id, 6'd0};
+  endfunction
+
+  function bit [47:0] set_line(int set, int tag);
+    return line_addr((39'(tag) << set_w) | 39'(set));
+  endfunction
+
+  function int set_of(bit [47:0] addr);
+    return int'(addr[47:9] & ((39'd1 << set_w) - 1));
+  endfunction
+
+  // Latest stores
+  function bit [511:0] latest(bit [47:0] addr);
+    if (history.exists(addr) && history[addr].size() != 0) return history[addr][$];
+    return atc_hn_mem::initial_line(addr[47:6]);
+  endfunction
+
+  function void set_latest(bit [47:0] addr, bit [511:0] data);
+    history[addr].push_back(data);
+    store_count++;
+  endfunction
+
+  function void merge_latest(bit [47:0] addr, bit [511:0] data, bit [63:0] strb);
+    bit [511:0] merged = latest(addr);
+    for (int b = 0; b < 64; b++) if (strb[b]) merged[b*8+:8] = data[b*8+:8];
+    set_latest(addr, merged);
+  endfunction
+
+  function void poison(bit [47:0] addr);
+    poisoned[addr] = 1;
+  endfunction
+
+  function void check_latest(int node, bit [47:0] addr, bit [511:0] data, string what);
+    if (poisoned.exists(addr)) return;
+    if (data != latest(addr))
+      error($sformatf("node %0d %s of %h is not the latest store", node, what, addr));
+  endfunction
+
+  // A ReadOnce may see any store that was the latest at some point after its request
+  function void check_since(int node, atc_hn_txn t, bit [511:0] data);
+    int first = t.history_index;
+    if (poisoned.exists(t.addr)) return;
+    if (first < 0 && data == atc_hn_mem::initial_line(t.addr[47:6])) return;
+    if (history.exists(t.addr))
+      for (int i = first < 0 ? 0 : first; i < history[t.addr].size(); i++)
+        if (history[t.addr][i] == data) return;
+    error($sformatf("node %0d ReadOnce of %h returned a line older than its request", node, t.addr));
+  endfunction
+
+  function bit [63:0] unique_word(int node);
+    store_count++;
+    return (64'(store_count) * 64'h9E37_79B9_7F4A_7C15) ^ {8'(node), 56'd0};
+  endfunction
+
+  // Requester side of the interconnect
+  function void push_response(int src, int id, int kept, bit data_valid, bit dirty,
+                              bit [511:0] data);
+    atc_hn_response response = new();
+    response.src = src;
+    response.id = id;
+    response.kept = kept;
+    response.data_valid = data_valid;
+    response.dirty = dirty;
+    response.data = data;
+    srsp_q.push_back(response);
+  endfunction
+
+  function void push_ack(int home_id);
+    ack_q.push_back(home_id);
+  endfunction
+
+  function bit quiet();
+    foreach (nodes[n]) if (!nodes[n].idle(hold_node[n])) return 0;
+    foreach (snp_pending[i]) if (snp_pending[i] != 0) return 0;
+    return req_cur == null && srsp_cur == null && srsp_q.size() == 0 && ack_q.size() == 0
+        && ack_cur < 0 && !mem.busy() && !vif.m_snp_valid && !vif.m_cmp_valid
+        && !vif.m_axi_arvalid && !vif.m_axi_awvalid && !vif.m_axi_wvalid;
+  endfunction
+
+  // Drive the testbench side for the coming clock edge
+  function void drive();
+    if (req_cur == null && !chance(req_gap_pct)) begin
+      for (int k = 0; k < HN_NODES; k++) begin
+        int n = (req_next + k) % HN_NODES;
+        if (!hold_node[n] && nodes[n].out_q.size() != 0) begin
+          req_cur = nodes[n].out_q.pop_front();
+          req_next = (n + 1) % HN_NODES;
+          break;
+        end
+      end
+    end
+    vif.s_req_valid = req_cur != null;
+    if (req_cur != null) begin
+      vif.s_req_opcode = 3'(req_cur.op);
+      vif.s_req_src = 5'(req_cur.src);
+      vif.s_req_txn_id = 8'(req_cur.txn);
+      vif.s_req_addr = req_cur.addr;
+      vif.s_req_cls = 4'(req_cur.cls);
+      vif.s_req_data = req_cur.data;
+      vif.s_req_strb = req_cur.strb;
+    end
+
+    vif.m_snp_ready = chance(snp_ready_pct);
+    vif.m_cmp_ready = chance(cmp_ready_pct);
+
+    if (srsp_cur == null && srsp_q.size() != 0) begin
+      int pick = $urandom_range(srsp_q.size() - 1);
+      srsp_cur = srsp_q[pick];
+      srsp_q.delete(pick);
+    end
+    vif.s_srsp_valid = srsp_cur != null;
+    if (srsp_cur != null) begin
+      vif.s_srsp_src = 4'(srsp_cur.src);
+      vif.s_srsp_id = 7'(srsp_cur.id);
+      vif.s_srsp_state = 2'(srsp_cur.kept);
+      vif.s_srsp_data_valid = srsp_cur.data_valid;
+      vif.s_srsp_dirty = srsp_cur.dirty;
+      vif.s_srsp_data = srsp_cur.data;
+    end
+
+    if (ack_cur < 0 && ack_q.size() != 0) ack_cur = ack_q.pop_front();
+    vif.s_ack_valid = ack_cur >= 0;
+    if (ack_cur >= 0) vif.s_ack_home_id = 6'(ack_cur);
+
+    mem.drive();
+  endfunction
+
+  function atc_hn_seen seen(int op, bit [47:0] addr);
+    atc_hn_seen item = new();
+    item.cycle = cycle;
+    item.op = op;
+    item.addr = addr;
+    return item;
+  endfunction
+
+  // Handshakes that the coming edge takes: model calls in port order, then
+  // the testbench's own state
+  function void sample();
+    bit req_fire = vif.s_req_valid && vif.s_req_ready;
+    bit snp_fire = vif.m_snp_valid && vif.m_snp_ready;
+    bit srsp_fire = vif.s_srsp_valid && vif.s_srsp_ready;
+    bit cmp_fire = vif.m_cmp_valid && vif.m_cmp_ready;
+    bit ack_fire = vif.s_ack_valid && vif.s_ack_ready;
+    bit ar_fire = vif.m_axi_arvalid && vif.m_axi_arready;
+    bit r_fire = vif.m_axi_rvalid && vif.m_axi_rready;
+    bit aw_fire = vif.m_axi_awvalid && vif.m_axi_awready;
+    bit w_fire = vif.m_axi_wvalid && vif.m_axi_wready;
+    bit b_fire = vif.m_axi_bvalid && vif.m_axi_bready;
+
+    if (!vif.rst_n) return;
+
+    if (req_fire)
+      model.request(req_cur.op, req_cur.src, req_cur.txn, req_cur.addr, req_cur.cls, req_cur.data,
+                    req_cur.strb, slice_id);
+    if (snp_fire) model.snoop(vif.m_snp_opcode, vif.m_snp_targets, vif.m_snp_addr, vif.m_snp_id);
+    if (srsp_fire)
+      model.snoop_response(vif.s_srsp_src, vif.s_srsp_id, vif.s_srsp_state,
+                           vif.s_srsp_data_valid, vif.s_srsp_dirty, vif.s_srsp_data);
+    if (cmp_fire)
+      model.completion(vif.m_cmp_node, vif.m_cmp_txn_id, vif.m_cmp_opcode, vif.m_cmp_state,
+                       vif.m_cmp_error, vif.m_cmp_home_id, vif.m_cmp_data);
+    if (ack_fire) model.comp_ack(vif.s_ack_home_id);
+    if (ar_fire) model.slice_ar(vif.m_axi_arid, vif.m_axi_araddr, vif.m_axi_aruser);
+    if (r_fire) model.slice_r(vif.m_axi_rid, vif.m_axi_rdata, vif.m_axi_rresp);
+    if (aw_fire) model.slice_aw(vif.m_axi_awid, vif.m_axi_awaddr, vif.m_axi_awuser);
+    if (w_fire) model.slice_w(vif.m_axi_wdata, vif.m_axi_wstrb);
+    if (b_fire) model.slice_b(vif.m_axi_bid, vif.m_axi_bresp);
+
+    if (req_fire || snp_fire || srsp_fire || cmp_fire || ack_fire || ar_fire || r_fire || aw_fire
+        || w_fire || b_fire)
+      last_progress = cycle;
+
+    if (vif.m_cmp_valid && !cmp_valid_last && logging) cmp_rise_log.push_back(cycle);
+    cmp_valid_last = vif.m_cmp_valid;
+
+    if (req_fire) take_request();
+    if (snp_fire) take_snoop();
+    if (cmp_fire) take_completion();
+    if (srsp_fire) take_response();
+    if (ack_fire) take_ack();
+    if (ar_fire) begin
+      if (logging) begin
+        atc_hn_seen item = seen(vif.m_axi_aruser, vif.m_axi_araddr);
+        item.id = vif.m_axi_arid;
+        ar_log.push_back(item);
+      end
+      mem.accept_ar();
+    end
+    if (r_fire) begin
+      if (logging) r_log.push_back(seen(vif.m_axi_rresp, 48'(vif.m_axi_rid)));
+      mem.accept_r();
+    end
+    if (aw_fire) begin
+      if (logging) begin
+        atc_hn_seen item = seen(vif.m_axi_awuser, vif.m_axi_awaddr);
+        item.id = vif.m_axi_awid;
+        aw_log.push_back(item);
+      end
+      mem.accept_aw();
+    end
+    if (w_fire) mem.accept_w();
+    if (b_fire) mem.accept_b();
+  endfunction
+
+  function void take_request();
+    atc_hn_txn t = req_cur;
+    req_cur = null;
+    t.accepted = 1;
+    t.accept_cycle = cycle;
+    t.history_index = history.exists(t.addr) ? history[t.addr].size() - 1 : -1;
+    if (!t.expect_error) line_q[t.addr].push_back(t);
+    if (logging) begin
+      atc_hn_seen item = seen(t.op, t.addr);
+      item.node = t.src;
+      item.txn = t.txn;
+      req_log.push_back(item);
+    end
+    note($sformatf("request op %0d node %0d txn %0d %h", t.op, t.src, t.txn, t.addr));
+  endfunction
+
+  function void take_snoop();
+    int id = vif.m_snp_id;
+    bit [15:0] targets = vif.m_snp_targets;
+    atc_hn_seen item = seen(vif.m_snp_opcode, vif.m_snp_addr);
+    item.targets = targets;
+    item.id = id;
+    if (logging) snp_log.push_back(item);
+    note($sformatf("snoop op %0d targets %h id %0d %h", item.op, targets, id, item.addr));
+    if (id >= HN_SLOTS) error($sformatf("snoop ID %0d out of range", id));
+    else if (snp_pending[id] != 0) error($sformatf("snoop ID %0d reused before its responses", id));
+    else snp_pending[id] = targets;
+    if (targets == 0) error("snoop with no targets");
+    for (int n = 0; n < HN_CNODES; n++) if (targets[n]) nodes[n].on_snoop(item.op, item.addr, id);
+  endfunction
+
+  function void take_response();
+    int id = srsp_cur.id;
+    atc_hn_seen item = seen(srsp_cur.kept, '0);
+    item.node = srsp_cur.src;
+    item.id = id;
+    item.state = srsp_cur.data_valid;
+    item.error = srsp_cur.dirty;
+    if (logging) srsp_log.push_back(item);
+    if (!snp_pending[id][srsp_cur.src]) error($sformatf("response of node %0d to snoop %0d not owed", srsp_cur.src, id));
+    snp_pending[id][srsp_cur.src] = 1'b0;
+    srsp_cur = null;
+  endfunction
+
+  function void take_completion();
+    int node = vif.m_cmp_node;
+    int txn = vif.m_cmp_txn_id;
+    int home_id = vif.m_cmp_home_id;
+    bit err = vif.m_cmp_error;
+    atc_hn_seen item = seen(vif.m_cmp_opcode, '0);
+    item.node = node;
+    item.txn = txn;
+    item.id = home_id;
+    item.state = vif.m_cmp_state;
+    item.error = err;
+    item.data = vif.m_cmp_data;
+    cmp_count++;
+    note($sformatf("completion node %0d txn %0d opcode %0d state %0d error %0d home %0d", node,
+                   txn, item.op, item.state, err, home_id));
+
+    // Every completion waits for all of its transaction's snoop responses
+    if (!err && snp_pending[home_id] != 0)
+      error($sformatf("completion for home ID %0d while responses of %h are still owed", home_id,
+                      snp_pending[home_id]));
+
+    if (nodes[node].open.exists(txn)) begin
+      atc_hn_txn t = nodes[node].open[txn];
+      item.addr = t.addr;
+      if (!t.accepted) error($sformatf("completion for node %0d txn %0d before its request", node, txn));
+      if (!t.expect_error) begin
+        if (line_q[t.addr].size() == 0 || line_q[t.addr][0] != t)
+          error($sformatf("completion for %h out of arrival order", t.addr));
+        else void'(line_q[t.addr].pop_front());
+        if (line_ack.exists(t.addr))
+          error($sformatf("completion for %h while the CompAck of home ID %0d is outstanding",
+                          t.addr, line_ack[t.addr]));
+        if (!err && (t.op == REQ_READ_SHARED || t.op == REQ_READ_UNIQUE || t.op == REQ_UPGRADE)) begin
+          line_ack[t.addr] = home_id;
+          ack_line[home_id] = t.addr;
+        end
+      end
+    end
+    if (logging) cmp_log.push_back(item);
+    nodes[node].on_completion(txn, item.op, item.state, err, home_id, item.data);
+  endfunction
+
+  function void take_ack();
+    int home_id = ack_cur;
+    ack_cur = -1;
+    if (ack_line.exists(home_id)) begin
+      line_ack.delete(ack_line[home_id]);
+      ack_line.delete(home_id);
+    end
+  endfunction
+
+  // Clock loop: drive after the falling edge, sample just before the rising one
+  task run();
+    forever begin
+      @(negedge vif.clk);
+      cycle++;
+      drive();
+      #1;
+      sample();
+      mem.tick();
+      foreach (nodes[n]) nodes[n].tick();
+      if (vif.rst_n && cycle - last_progress > watchdog_limit && !quiet())
+        $fatal(1, "watchdog: no handshake for %0d cycles with work outstanding", watchdog_limit);
+      if (cycle > cycle_limit) $fatal(1, "watchdog: test ran past %0d cycles", cycle_limit);
+    end
+  endtask
+
+  task wait_cycles(int count);
+    repeat (count) @(negedge vif.clk);
+  endtask
+
+  task wait_quiet(int calm_cycles = 24);
+    int calm = 0;
+    while (calm < calm_cycles) begin
+      @(negedge vif.clk);
+      #2;
+      calm = quiet() ? calm + 1 : 0;
+    end
+  endtask
+
+  // Registers
+  task apb(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata, output bit slverr);
+    int wait_count = 0;
+    @(negedge vif.clk);
+    vif.s_apb_psel = 1'b1;
+    vif.s_apb_penable = 1'b0;
+    vif.s_apb_pwrite = write;
+    vif.s_apb_paddr = addr;
+    vif.s_apb_pwdata = wdata;
+    vif.s_apb_pstrb = 4'hF;
+    vif.s_apb_pprot = 3'd0;
+    @(negedge vif.clk);
+    vif.s_apb_penable = 1'b1;
+    #1;
+    while (!vif.s_apb_pready) begin
+      @(negedge vif.clk);
+      #1;
+      if (++wait_count > 1000) $fatal(1, "watchdog: APB access to %h never ready", addr);
+    end
+    rdata = vif.s_apb_prdata;
+    slverr = vif.s_apb_pslverr;
+    @(negedge vif.clk);
+    vif.s_apb_psel = 1'b0;
+    vif.s_apb_penable = 1'b0;
+  endtask
+
+  task reg_read(bit [11:0] addr, output bit [31:0] data);
+    bit slverr;
+    apb(0, addr, 0, data, slverr);
+    if (slverr) error($sformatf("register read %h got PSLVERR", addr));
+  endtask
+
+  task reg_write(bit [11:0] addr, bit [31:0] data);
+    bit [31:0] unused;
+    bit slverr;
+    apb(1, addr, data, unused, slverr);
+    if (slverr) error($sformatf("register write %h got PSLVERR", addr));
+  endtask
+
+  task expect_reg(bit [11:0] addr, bit [31:0] mask, bit [31:0] want, string what);
+    bit [31:0] data;
+    reg_read(addr, data);
+    if ((data & mask) != (want & mask))
+      error($sformatf("%s: register %h reads %h, expected %h under mask %h", what, addr, data,
+                      want, mask));
+  endtask
+
+  // Reset, then wait for the filter's init sweep
+  task reset();
+    bit [31:0] status;
+    int polls = 0;
+    vif.rst_n = 1'b0;
+    wait_cycles(8);
+    vif.rst_n = 1'b1;
+    do begin
+      reg_read(REG_STATUS, status);
+      if (++polls > (1 << set_w) + 200) $fatal(1, "watchdog: STATUS.READY never set");
+    end while (!status[STATUS_READY]);
+    last_progress = cycle;
+  endtask
+
+  task start(bit exact);
+    model.set_exact(exact);
+    fork
+      run();
+    join_none
+    reset();
+  endtask
+
+  // Mark the start of a directed step
+  function void clear_logs();
+    req_log.delete();
+    snp_log.delete();
+    srsp_log.delete();
+    cmp_log.delete();
+    ar_log.delete();
+    r_log.delete();
+    aw_log.delete();
+    cmp_rise_log.delete();
+  endfunction
+
+  function int unsigned total_errors();
+    return errors + model.error_count();
+  endfunction
+
+  task finish();
+    bit [31:0] status;
+    wait_quiet();
+    foreach (nodes[n])
+      if (nodes[n].wbs.size() != 0) error($sformatf("node %0d still holds write-backs", n));
+    foreach (line_q[a]) if (line_q[a].size() != 0) error($sformatf("requests to %h never completed", a));
+    reg_read(REG_STATUS, status);
+    if (!status[STATUS_READY] || !status[STATUS_IDLE])
+      error($sformatf("STATUS %h at the end, expected READY and IDLE", status));
+    model.final_check();
+    if (total_errors() == 0) begin
+      $display("TEST %s PASSED", test_name);
+      $finish;
+    end
+    $display("TEST %s FAILED (%0d errors)", test_name, total_errors());
+    $fatal(1, "test %s failed", test_name);
+  endtask
+endclass

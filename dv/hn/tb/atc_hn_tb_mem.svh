@@ -1,0 +1,195 @@
+// AXI4 memory behind the home node's manager port
+
+class atc_hn_mem_read;
+  int unsigned id;
+  bit [47:0] addr;
+  longint due;
+  bit [1:0] resp;
+  bit [511:0] data;
+endclass
+
+class atc_hn_mem_write;
+  int unsigned id;
+  bit [47:0] addr;
+  bit [3:0] cls;
+  longint due;
+  bit [1:0] resp;
+endclass
+
+class atc_hn_mem;
+  virtual atc_hn_if vif;
+  atc_hn_env env;
+
+  bit [511:0] image[bit [41:0]];
+  bit read_error[bit [41:0]];
+  bit write_error[bit [41:0]];
+
+  // Latency and backpressure
+  int latency_min;
+  int latency_max;
+  int ar_stall_pct;
+  int aw_stall_pct;
+  int w_stall_pct;
+  bit in_order;
+
+  atc_hn_mem_read reads[$];
+  atc_hn_mem_write aw_q[$];
+  bit [511:0] w_data_q[$];
+  bit [63:0] w_strb_q[$];
+  atc_hn_mem_write writes[$];
+  int r_index;
+  int b_index;
+
+  // Counts
+  int unsigned read_count;
+  int unsigned write_count;
+
+  function new(virtual atc_hn_if vif, atc_hn_env env);
+    this.vif = vif;
+    this.env = env;
+    latency_min = 20;
+    latency_max = 200;
+    ar_stall_pct = 20;
+    aw_stall_pct = 20;
+    w_stall_pct = 20;
+    in_order = 0;
+    r_index = -1;
+    b_index = -1;
+  endfunction
+
+  function void set_fixed(int latency);
+    latency_min = latency;
+    latency_max = latency;
+    ar_stall_pct = 0;
+    aw_stall_pct = 0;
+    w_stall_pct = 0;
+    in_order = 1;
+  endfunction
+
+  static function bit [511:0] initial_line(bit [41:0] key);
+    bit [511:0] line;
+    for (int i = 0; i < 8; i++) line[i*64+:64] = {key, 3'(i), 19'h2A5C3} ^ 64'hA076_1D64_78BD_642F;
+    return line;
+  endfunction
+
+  function bit [511:0] read_line(bit [47:0] addr);
+    bit [41:0] key = addr[47:6];
+    if (image.exists(key)) return image[key];
+    return initial_line(key);
+  endfunction
+
+  function bit busy();
+    return reads.size() != 0 || aw_q.size() != 0 || w_data_q.size() != 0 || writes.size() != 0;
+  endfunction
+
+  function int draw_latency();
+    return $urandom_range(latency_max, latency_min);
+  endfunction
+
+  function bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // Drive
+  function void drive();
+    longint now = env.cycle;
+
+    vif.m_axi_arready = !chance(ar_stall_pct);
+    vif.m_axi_awready = !chance(aw_stall_pct);
+    vif.m_axi_wready = !chance(w_stall_pct);
+
+    if (r_index < 0) begin
+      int due_list[$];
+      foreach (reads[i]) if (reads[i].due <= now) due_list.push_back(i);
+      if (due_list.size() != 0) begin
+        r_index = in_order ? due_list[0] : due_list[$urandom_range(due_list.size() - 1)];
+        vif.m_axi_rvalid = 1'b1;
+        vif.m_axi_rid = 8'(reads[r_index].id);
+        vif.m_axi_rdata = reads[r_index].data;
+        vif.m_axi_rresp = reads[r_index].resp;
+        vif.m_axi_rlast = 1'b1;
+      end else begin
+        vif.m_axi_rvalid = 1'b0;
+        vif.m_axi_rdata = '0;
+      end
+    end
+
+    if (b_index < 0) begin
+      int due_list[$];
+      foreach (writes[i]) if (writes[i].due <= now) due_list.push_back(i);
+      if (due_list.size() != 0) begin
+        b_index = in_order ? due_list[0] : due_list[$urandom_range(due_list.size() - 1)];
+        vif.m_axi_bvalid = 1'b1;
+        vif.m_axi_bid = 8'(writes[b_index].id);
+        vif.m_axi_bresp = writes[b_index].resp;
+      end else begin
+        vif.m_axi_bvalid = 1'b0;
+      end
+    end
+  endfunction
+
+  // Handshakes of this cycle
+  function void accept_ar();
+    atc_hn_mem_read read = new();
+    read.id = vif.m_axi_arid;
+    read.addr = vif.m_axi_araddr;
+    read.due = env.cycle + draw_latency();
+    read.data = read_line(read.addr);
+    read.resp = read_error.exists(read.addr[47:6]) ? 2'b10 : 2'b00;
+    foreach (reads[i])
+      if (reads[i].id == read.id)
+        env.error($sformatf("memory: AR ID %0d reused while its read is open", read.id));
+    reads.push_back(read);
+    read_count++;
+  endfunction
+
+  function void accept_r();
+    reads.delete(r_index);
+    r_index = -1;
+  endfunction
+
+  function void accept_aw();
+    atc_hn_mem_write write = new();
+    write.id = vif.m_axi_awid;
+    write.addr = vif.m_axi_awaddr;
+    write.cls = vif.m_axi_awuser;
+    foreach (writes[i])
+      if (writes[i].id == write.id)
+        env.error($sformatf("memory: AW ID %0d reused while its write is open", write.id));
+    foreach (aw_q[i])
+      if (aw_q[i].id == write.id)
+        env.error($sformatf("memory: AW ID %0d reused while its write is open", write.id));
+    aw_q.push_back(write);
+  endfunction
+
+  function void accept_w();
+    w_data_q.push_back(vif.m_axi_wdata);
+    w_strb_q.push_back(vif.m_axi_wstrb);
+  endfunction
+
+  function void accept_b();
+    writes.delete(b_index);
+    b_index = -1;
+  endfunction
+
+  // Pair AW with W in order and apply the write; an injected error leaves the line as it was
+  function void tick();
+    while (aw_q.size() != 0 && w_data_q.size() != 0) begin
+      atc_hn_mem_write write = aw_q.pop_front();
+      bit [511:0] data = w_data_q.pop_front();
+      bit [63:0] strb = w_strb_q.pop_front();
+      bit [41:0] key = write.addr[47:6];
+      bit [511:0] line = read_line(write.addr);
+      if (write_error.exists(key)) begin
+        write.resp = 2'b10;
+      end else begin
+        for (int b = 0; b < 64; b++) if (strb[b]) line[b*8+:8] = data[b*8+:8];
+        image[key] = line;
+        write.resp = 2'b00;
+      end
+      write.due = env.cycle + draw_latency();
+      writes.push_back(write);
+      write_count++;
+    end
+  endfunction
+endclass
