@@ -1,0 +1,6 @@
+dv/hn/model/atc_hn_ref_pkg.sv
++incdir+dv/hn/tb
+dv/hn/tb/atc_hn_if.sv
+dv/hn/tb/atc_hn_tb_pkg.sv
+dv/hn/tb/atc_hn_tb_tests.sv
+dv/hn/tb/tb_hn.sv
