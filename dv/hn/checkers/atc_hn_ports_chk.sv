@@ -6,6 +6,7 @@ module atc_hn_ports_chk #(
     input logic         clk,
     input logic         rst_n,
     input logic [  2:0] slice_id,
+    input logic         irq,
     input logic         s_req_valid,
     input logic         s_req_ready,
     input logic [  2:0] s_req_opcode,
@@ -49,6 +50,10 @@ module atc_hn_ports_chk #(
     input logic [  7:0] m_axi_arlen,
     input logic [  2:0] m_axi_arsize,
     input logic [  1:0] m_axi_arburst,
+    input logic         m_axi_arlock,
+    input logic [  3:0] m_axi_arcache,
+    input logic [  2:0] m_axi_arprot,
+    input logic [  3:0] m_axi_arqos,
     input logic [  3:0] m_axi_aruser,
     input logic         m_axi_rvalid,
     input logic         m_axi_rready,
@@ -62,6 +67,10 @@ module atc_hn_ports_chk #(
     input logic [  7:0] m_axi_awlen,
     input logic [  2:0] m_axi_awsize,
     input logic [  1:0] m_axi_awburst,
+    input logic         m_axi_awlock,
+    input logic [  3:0] m_axi_awcache,
+    input logic [  2:0] m_axi_awprot,
+    input logic [  3:0] m_axi_awqos,
     input logic [  3:0] m_axi_awuser,
     input logic         m_axi_wvalid,
     input logic         m_axi_wready,
@@ -71,7 +80,8 @@ module atc_hn_ports_chk #(
     input logic         m_axi_bvalid,
     input logic         m_axi_bready,
     input logic [  7:0] m_axi_bid,
-    input logic [  1:0] m_axi_bresp
+    input logic [  1:0] m_axi_bresp,
+    input logic         s_apb_pready
 );
 
   localparam int OP_READ_SHARED = 0;
@@ -149,11 +159,22 @@ module atc_hn_ports_chk #(
   a_ar_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid |-> m_axi_arlen == 8'd0 && m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01
+      && !m_axi_arlock && m_axi_arcache == 4'b0011 && m_axi_arprot == 3'd0 && m_axi_arqos == 4'd0
       && m_axi_araddr[8:6] == slice_id && m_axi_araddr[5:0] == 6'd0);
   a_aw_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_awvalid |-> m_axi_awlen == 8'd0 && m_axi_awsize == 3'd6 && m_axi_awburst == 2'b01
+      && !m_axi_awlock && m_axi_awcache == 4'b0011 && m_axi_awprot == 3'd0 && m_axi_awqos == 4'd0
       && m_axi_awaddr[8:6] == slice_id && m_axi_awaddr[5:0] == 6'd0);
+  a_tracker_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid < 8'd64);
+  a_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (m_axi_awvalid |-> m_axi_awid < 8'd80) and (m_snp_valid |-> m_snp_id < 7'd80));
+
+  // Room bits are all equal in this release
+  a_room_equal :
+  assert property (@(posedge clk) disable iff (!rst_n) s_req_room == 16'h0000 || s_req_room == 16'hFFFF);
   a_w_last :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wlast);
   a_valid_known :
@@ -184,7 +205,10 @@ module atc_hn_ports_chk #(
       since_reset <= 0;
       in_reset <= in_reset + 1;
       init_seen <= 1'b0;
-      if (in_reset > 1 && any_fire) $error("ports: transfer while reset is asserted");
+      if (in_reset > 1 && (any_fire || s_req_ready || s_srsp_ready || s_ack_ready || m_axi_rready
+                           || m_axi_bready || s_apb_pready || m_snp_valid || m_cmp_valid
+                           || m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || s_req_room != 0 || irq))
+        $error("ports: a ready, valid, room or irq output is high in reset");
     end else begin
       in_reset <= 0;
       since_reset <= since_reset + 1;
@@ -211,10 +235,15 @@ module atc_hn_ports_chk #(
       open_count <= 0;
       owed_count <= 0;
     end else begin
-      int opened = 0;
-      int closed = 0;
-      int owed = 0;
-      int paid = 0;
+      int opened;
+      int closed;
+      int owed;
+      int paid;
+      int op;
+      opened = 0;
+      closed = 0;
+      owed = 0;
+      paid = 0;
       if (req_fire) begin
         if (open_req[s_req_src][s_req_txn_id])
           $error("ports: node %0d reused transaction ID %0d while it was open", s_req_src, s_req_txn_id);
@@ -227,7 +256,7 @@ module atc_hn_ports_chk #(
           $error("ports: completion to node %0d transaction %0d, which has no open request",
                  m_cmp_node, m_cmp_txn_id);
         end else begin
-          int op = open_op[m_cmp_node][m_cmp_txn_id];
+          op = open_op[m_cmp_node][m_cmp_txn_id];
           open_req[m_cmp_node][m_cmp_txn_id] <= 1'b0;
           closed = 1;
           if (!m_cmp_error && (op == OP_READ_SHARED || op == OP_READ_UNIQUE || op == OP_UPGRADE)) begin

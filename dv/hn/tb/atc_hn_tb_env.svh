@@ -3,6 +3,7 @@
 class atc_hn_response;
   int src;
   int id;
+  bit [47:0] addr;
   int kept;
   bit data_valid;
   bit dirty;
@@ -45,7 +46,7 @@ class atc_hn_env;
   int req_gap_pct;
 
   // Interconnect state
-  atc_hn_txn req_cur;
+  atc_hn_request req_cur;
   int req_next;
   atc_hn_response srsp_q[$];
   atc_hn_response srsp_cur;
@@ -54,7 +55,7 @@ class atc_hn_env;
   bit [15:0] snp_pending[HN_SLOTS];
 
   // Line order and latest stores
-  atc_hn_txn line_q[bit [47:0]][$];
+  atc_hn_request line_q[bit [47:0]][$];
   int line_ack[bit [47:0]];
   bit [47:0] ack_line[int];
   bit [511:0] history[bit [47:0]][$];
@@ -69,9 +70,11 @@ class atc_hn_env;
   atc_hn_seen ar_log[$];
   atc_hn_seen r_log[$];
   atc_hn_seen aw_log[$];
-  longint cmp_rise_log[$];
-  bit cmp_valid_last;
   int unsigned cmp_count;
+  int unsigned req_count;
+  int unsigned snp_count;
+  int unsigned bib_snp_count;
+  int unsigned load_count;
   bit logging;
 
   // Watchdog
@@ -145,12 +148,13 @@ class atc_hn_env;
 
   function void check_latest(int node, bit [47:0] addr, bit [511:0] data, string what);
     if (poisoned.exists(addr)) return;
+    load_count++;
     if (data != latest(addr))
       error($sformatf("node %0d %s of %h is not the latest store", node, what, addr));
   endfunction
 
   // A ReadOnce may see any store that was the latest at some point after its request
-  function void check_since(int node, atc_hn_txn t, bit [511:0] data);
+  function void check_since(int node, atc_hn_request t, bit [511:0] data);
     int first = t.history_index;
     if (poisoned.exists(t.addr)) return;
     if (first < 0 && data == atc_hn_mem::initial_line(t.addr[47:6])) return;
@@ -166,11 +170,12 @@ class atc_hn_env;
   endfunction
 
   // Requester side of the interconnect
-  function void push_response(int src, int id, int kept, bit data_valid, bit dirty,
+  function void push_response(int src, int id, bit [47:0] addr, int kept, bit data_valid, bit dirty,
                               bit [511:0] data);
     atc_hn_response response = new();
     response.src = src;
     response.id = id;
+    response.addr = addr;
     response.kept = kept;
     response.data_valid = data_valid;
     response.dirty = dirty;
@@ -283,9 +288,6 @@ class atc_hn_env;
         || w_fire || b_fire)
       last_progress = cycle;
 
-    if (vif.m_cmp_valid && !cmp_valid_last && logging) cmp_rise_log.push_back(cycle);
-    cmp_valid_last = vif.m_cmp_valid;
-
     if (req_fire) take_request();
     if (snp_fire) take_snoop();
     if (cmp_fire) take_completion();
@@ -316,10 +318,11 @@ class atc_hn_env;
   endfunction
 
   function void take_request();
-    atc_hn_txn t = req_cur;
+    atc_hn_request t = req_cur;
     req_cur = null;
     t.accepted = 1;
     t.accept_cycle = cycle;
+    req_count++;
     t.history_index = history.exists(t.addr) ? history[t.addr].size() - 1 : -1;
     if (!t.expect_error) line_q[t.addr].push_back(t);
     if (logging) begin
@@ -338,6 +341,8 @@ class atc_hn_env;
     item.targets = targets;
     item.id = id;
     if (logging) snp_log.push_back(item);
+    snp_count++;
+    if (id >= HN_TRACKERS) bib_snp_count++;
     note($sformatf("snoop op %0d targets %h id %0d %h", item.op, targets, id, item.addr));
     if (id >= HN_SLOTS) error($sformatf("snoop ID %0d out of range", id));
     else if (snp_pending[id] != 0) error($sformatf("snoop ID %0d reused before its responses", id));
@@ -356,6 +361,7 @@ class atc_hn_env;
     if (logging) srsp_log.push_back(item);
     if (!snp_pending[id][srsp_cur.src]) error($sformatf("response of node %0d to snoop %0d not owed", srsp_cur.src, id));
     snp_pending[id][srsp_cur.src] = 1'b0;
+    nodes[srsp_cur.src].response_sent(srsp_cur.addr);
     srsp_cur = null;
   endfunction
 
@@ -381,7 +387,7 @@ class atc_hn_env;
                       snp_pending[home_id]));
 
     if (nodes[node].open.exists(txn)) begin
-      atc_hn_txn t = nodes[node].open[txn];
+      atc_hn_request t = nodes[node].open[txn];
       item.addr = t.addr;
       if (!t.accepted) error($sformatf("completion for node %0d txn %0d before its request", node, txn));
       if (!t.expect_error) begin
@@ -489,14 +495,20 @@ class atc_hn_env;
   // Reset, then wait for the filter's init sweep
   task reset();
     bit [31:0] status;
-    int polls = 0;
+    longint released;
     vif.rst_n = 1'b0;
     wait_cycles(8);
     vif.rst_n = 1'b1;
+    released = cycle;
     do begin
       reg_read(REG_STATUS, status);
-      if (++polls > (1 << set_w) + 200) $fatal(1, "watchdog: STATUS.READY never set");
+      if (cycle - released > (1 << set_w) + 200) $fatal(1, "watchdog: STATUS.READY never set");
     end while (!status[STATUS_READY]);
+
+    // A poll takes three cycles, so allow that much past the sweep's bound
+    if (cycle - released > (1 << set_w) + 16 + 4)
+      error($sformatf("STATUS.READY first read set %0d cycles after reset, bound %0d", cycle - released,
+                      (1 << set_w) + 16));
     last_progress = cycle;
   endtask
 
@@ -517,7 +529,6 @@ class atc_hn_env;
     ar_log.delete();
     r_log.delete();
     aw_log.delete();
-    cmp_rise_log.delete();
   endfunction
 
   function int unsigned total_errors();
@@ -534,11 +545,15 @@ class atc_hn_env;
     if (!status[STATUS_READY] || !status[STATUS_IDLE])
       error($sformatf("STATUS %h at the end, expected READY and IDLE", status));
     model.final_check();
+    $display("%0d requests, %0d snoops (%0d back-invalidations), %0d completions, %0d loads checked, %0d slice reads, %0d slice writes",
+             req_count, snp_count, bib_snp_count, cmp_count, load_count, mem.read_count,
+             mem.write_count);
     if (total_errors() == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;
+    end else begin
+      $display("TEST %s FAILED (%0d errors)", test_name, total_errors());
+      $fatal(1, "test %s failed", test_name);
     end
-    $display("TEST %s FAILED (%0d errors)", test_name, total_errors());
-    $fatal(1, "test %s failed", test_name);
   endtask
 endclass

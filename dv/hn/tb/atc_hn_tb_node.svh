@@ -1,6 +1,6 @@
 // Requester models: MESI caches for nodes 0 to 15, DMA-like nodes 16 to 31
 
-class atc_hn_txn;
+class atc_hn_request;
   int op;
   int src;
   int txn;
@@ -63,10 +63,15 @@ class atc_hn_node;
   atc_hn_held fills[$];
   atc_hn_held wbs[$];
 
-  atc_hn_txn open[int];
-  atc_hn_txn out_q[$];
+  atc_hn_request open[int];
+  atc_hn_request out_q[$];
   atc_hn_snoop snoops[$];
   int next_txn;
+
+  // Lines with a snoop response not yet taken by the home node. The node
+  // leaves them alone until then, so that the reference model sees the
+  // response before any later drop or store of the line.
+  int answering[bit [47:0]];
 
   function new(atc_hn_env env, int id);
     this.env = env;
@@ -127,9 +132,9 @@ class atc_hn_node;
   endfunction
 
   // Requests
-  function atc_hn_txn issue(int op, bit [47:0] addr, int cls = -1, bit [511:0] data = '0,
+  function atc_hn_request issue(int op, bit [47:0] addr, int cls = -1, bit [511:0] data = '0,
                             bit [63:0] strb = '0);
-    atc_hn_txn t = new();
+    atc_hn_request t = new();
     int tries = 0;
     while (open.exists(next_txn)) begin
       next_txn = (next_txn + 1) % 256;
@@ -154,9 +159,9 @@ class atc_hn_node;
   endfunction
 
   // Move a held line to the write-back buffer and send WriteBack or Evict
-  function atc_hn_txn evict(bit [47:0] addr, int cls = -1);
+  function atc_hn_request evict(bit [47:0] addr, int cls = -1);
     atc_hn_held held = new();
-    atc_hn_txn t;
+    atc_hn_request t;
     held.addr = addr;
     held.state = state[addr];
     held.data = line[addr];
@@ -196,7 +201,7 @@ class atc_hn_node;
     env.set_latest(addr, line[addr]);
   endfunction
 
-  function atc_hn_txn write_unique(bit [47:0] addr, int cls = -1, bit [63:0] strb = '0);
+  function atc_hn_request write_unique(bit [47:0] addr, int cls = -1, bit [63:0] strb = '0);
     bit [511:0] data;
     if (strb == 0) begin
       strb = {$urandom(), $urandom()};
@@ -280,13 +285,19 @@ class atc_hn_node;
       data = data_valid ? wbs[wb].data : '0;
     end
 
-    env.push_response(id, snoop.id, kept, data_valid, dirty, data);
+    env.push_response(id, snoop.id, addr, kept, data_valid, dirty, data);
+    if (answering.exists(addr)) answering[addr]++;
+    else answering[addr] = 1;
+  endfunction
+
+  function void response_sent(bit [47:0] addr);
+    if (--answering[addr] == 0) answering.delete(addr);
   endfunction
 
   // Completions, checked against the request they answer
   function void on_completion(int txn, int opcode, int granted, bit err, int home_id,
                               bit [511:0] data);
-    atc_hn_txn t;
+    atc_hn_request t;
     bit ack = 0;
     if (!open.exists(txn)) begin
       error($sformatf("completion for transaction %0d, which is not open", txn));
@@ -375,7 +386,7 @@ class atc_hn_node;
     if (ack) env.push_ack(home_id);
   endfunction
 
-  function bit remove_wb(atc_hn_txn t);
+  function bit remove_wb(atc_hn_request t);
     foreach (wbs[i])
       if (wbs[i].txn == t.txn && wbs[i].addr == t.addr) begin
         wbs.delete(i);
@@ -402,7 +413,7 @@ class atc_hn_node;
         atc_hn_held held = fills.pop_front();
         state[held.addr] = held.state;
         line[held.addr] = held.data;
-        if (held.then_store && held.state != GRANT_S) store(held.addr);
+        if (held.then_store && held.state != GRANT_S && !answering.exists(held.addr)) store(held.addr);
         if (drop_after_fill && state[held.addr] != GRANT_M) drop(held.addr);
       end
     end
@@ -413,7 +424,7 @@ class atc_hn_node;
     bit [47:0] dirty_victim;
     bit have_dirty = 0;
     foreach (state[a]) begin
-      if (line_open(a)) continue;
+      if (line_open(a) || answering.exists(a)) continue;
       if (state[a] != GRANT_M) begin
         if (wbs.size() < wb_depth && chance(50)) void'(evict(a));
         else drop(a);
@@ -446,7 +457,7 @@ class atc_hn_node;
   function void act();
     bit [47:0] addr = pool[$urandom_range(pool.size() - 1)];
     int roll = $urandom_range(99);
-    if (line_open(addr)) return;
+    if (line_open(addr) || answering.exists(addr)) return;
     ops_left--;
 
     if (!caching) begin

@@ -1,7 +1,6 @@
 // Top-level tests of the home node
 
 package atc_hn_tb_tests_pkg;
-  import atc_hn_ref_pkg::*;
   import atc_hn_tb_pkg::*;
 
   // Filter states set up ahead of a decision-table cell
@@ -59,21 +58,21 @@ package atc_hn_tb_tests_pkg;
       env.start(exact);
     endtask
 
-    task wait_done(atc_hn_txn t);
+    task wait_done(atc_hn_request t);
       while (!t.done) env.wait_cycles(1);
     endtask
 
-    task wait_accepted(atc_hn_txn t);
+    task wait_accepted(atc_hn_request t);
       while (!t.accepted) env.wait_cycles(1);
     endtask
 
     // One request on its own: send it, wait for it and for the home node to go quiet
-    task step(atc_hn_txn t);
+    task step(atc_hn_request t);
       wait_done(t);
       env.wait_quiet();
     endtask
 
-    task request(int node, int op, bit [47:0] addr, output atc_hn_txn t);
+    task request(int node, int op, bit [47:0] addr, output atc_hn_request t);
       env.clear_logs();
       case (op)
         REQ_WRITE_UNIQUE: t = env.nodes[node].write_unique(addr);
@@ -84,12 +83,12 @@ package atc_hn_tb_tests_pkg;
     endtask
 
     task read_shared(int node, bit [47:0] addr);
-      atc_hn_txn t;
+      atc_hn_request t;
       request(node, REQ_READ_SHARED, addr, t);
     endtask
 
     task read_unique(int node, bit [47:0] addr);
-      atc_hn_txn t;
+      atc_hn_request t;
       request(node, REQ_READ_UNIQUE, addr, t);
     endtask
 
@@ -108,7 +107,7 @@ package atc_hn_tb_tests_pkg;
         env.error($sformatf("%s: %0d snoops of %h, expected one", what, found, addr));
     endfunction
 
-    function void expect_completion(string what, atc_hn_txn t, int opcode, int state);
+    function void expect_completion(string what, atc_hn_request t, int opcode, int state);
       int found = 0;
       foreach (env.cmp_log[i]) begin
         atc_hn_seen c = env.cmp_log[i];
@@ -133,7 +132,7 @@ package atc_hn_tb_tests_pkg;
                             writes));
     endfunction
 
-    function void expect_step(string what, atc_hn_txn t, int snp_op, bit [15:0] targets,
+    function void expect_step(string what, atc_hn_request t, int snp_op, bit [15:0] targets,
                               int opcode, int state, int reads, int writes);
       expect_snoop(what, t.addr, snp_op, targets);
       expect_completion(what, t, opcode, state);
@@ -142,7 +141,7 @@ package atc_hn_tb_tests_pkg;
 
     // Bring a fresh line to a filter state; r is the requester of the cell, a and b others
     task setup(setup_t kind, bit [47:0] x, int r, int a, int b);
-      atc_hn_txn t;
+      atc_hn_request t;
       case (kind)
         SETUP_MISS: ;
         SETUP_SHARED_OTHERS: begin
@@ -172,7 +171,7 @@ package atc_hn_tb_tests_pkg;
 
     task table_cell(string what, int op, setup_t kind, int r, int snp_op, bit [15:0] targets,
               int opcode, int state, int reads, int writes);
-      atc_hn_txn t;
+      atc_hn_request t;
       bit [47:0] x = fresh();
       int a = 1;
       int b = 2;
@@ -182,13 +181,13 @@ package atc_hn_tb_tests_pkg;
     endtask
 
     // A request of r held back at the interconnect while others change the line
-    task held_start(int r, int op, bit [47:0] x, output atc_hn_txn t);
+    task held_start(int r, int op, bit [47:0] x, output atc_hn_request t);
       env.hold_node[r] = 1;
       if (op == REQ_WRITE_BACK || op == REQ_EVICT) t = env.nodes[r].evict(x);
       else t = env.nodes[r].issue(op, x);
     endtask
 
-    task held_release(int r, atc_hn_txn t);
+    task held_release(int r, atc_hn_request t);
       env.clear_logs();
       env.hold_node[r] = 0;
       step(t);
@@ -232,7 +231,7 @@ package atc_hn_tb_tests_pkg;
     endfunction
 
     task test_smoke();
-      atc_hn_txn t;
+      atc_hn_request t;
       bit [31:0] config_value;
       bit [47:0] x = fresh();
       bit [47:0] y = fresh();
@@ -346,7 +345,7 @@ package atc_hn_tb_tests_pkg;
 
     // Each line used so far read once more from a node that does not hold it
     task read_after_all();
-      atc_hn_txn t;
+      atc_hn_request t;
       bit [47:0] lines[$];
       foreach (env.history[a]) lines.push_back(a);
       foreach (lines[i]) begin
@@ -357,8 +356,8 @@ package atc_hn_tb_tests_pkg;
 
     // Upgrade whose S copy was invalidated while it was held back
     task upgrade_races();
-      atc_hn_txn held;
-      atc_hn_txn t;
+      atc_hn_request held;
+      atc_hn_request t;
       bit [47:0] x;
 
       // Lost to another Upgrade: the line is Unique(a) and dirty when r arrives
@@ -394,8 +393,8 @@ package atc_hn_tb_tests_pkg;
 
     // WriteBack that reaches the home node after a snoop took its line
     task writeback_races(bit all);
-      atc_hn_txn held;
-      atc_hn_txn t;
+      atc_hn_request held;
+      atc_hn_request t;
       bit [47:0] x;
 
       if (all || variant == "snp_shared") begin
@@ -450,8 +449,8 @@ package atc_hn_tb_tests_pkg;
     endtask
 
     task evict_races();
-      atc_hn_txn held;
-      atc_hn_txn t;
+      atc_hn_request held;
+      atc_hn_request t;
       bit [47:0] x;
 
       x = fresh();
@@ -500,8 +499,8 @@ package atc_hn_tb_tests_pkg;
     // A BIB eviction meets a WriteBack of the same line, sent after the
     // snoop has been answered and while it is still owed
     task test_backinv_wb_pending();
-      atc_hn_txn held;
-      atc_hn_txn t;
+      atc_hn_request held;
+      atc_hn_request t;
       start(0);
       large_caches();
       for (int round = 0; round < 2; round++) begin
@@ -533,7 +532,7 @@ package atc_hn_tb_tests_pkg;
     // Requests to distinct lines of one set, back to back
     task test_set_b2b();
       bit [47:0] lines[16];
-      atc_hn_txn t[$];
+      atc_hn_request t[$];
       start(0);
       large_caches();
       foreach (env.nodes[n]) env.nodes[n].snoop_delay_max = 4;
@@ -578,7 +577,7 @@ package atc_hn_tb_tests_pkg;
 
     // Three and more requests to one line from different nodes and classes
     task test_line_order();
-      atc_hn_txn t[$];
+      atc_hn_request t[$];
       start(0);
       large_caches();
       for (int round = 0; round < plusarg("ROUNDS", 12); round++) begin
@@ -611,8 +610,8 @@ package atc_hn_tb_tests_pkg;
 
     // Sharers whose snoop responses are held for hundreds of cycles
     task test_held_snoop();
-      atc_hn_txn t;
-      atc_hn_txn held;
+      atc_hn_request t;
+      atc_hn_request held;
       int hold = plusarg("HOLD", 400);
       start(0);
       large_caches();
@@ -682,8 +681,8 @@ package atc_hn_tb_tests_pkg;
       for (int set = 0; set < sets; set++) begin
         bit [47:0] lines[16];
         bit [47:0] y = fresh(set);
-        atc_hn_txn c;
-        atc_hn_txn d;
+        atc_hn_request c;
+        atc_hn_request d;
         bit found = 0;
         for (int k = 0; k < 16; k++) begin
           lines[k] = fresh(set);
@@ -763,7 +762,7 @@ package atc_hn_tb_tests_pkg;
       if (!info[31] || info[3:0] != code || (node >= 0 && info[12:8] != node)
           || (id >= 0 && info[23:16] != id))
         env.error($sformatf("ERR_INFO %h, expected code %0d node %0d id %0d", info, code, node, id));
-      env.expect_reg(REG_ERR_ADDR_LO, '1, addr[31:0], "ERR_ADDR_LO");
+      env.expect_reg(REG_ERR_ADDR_LO, '1, {addr[31:9], 9'd0}, "ERR_ADDR_LO");
       env.expect_reg(REG_ERR_ADDR_HI, 32'h0000_FFFF, {16'd0, addr[47:32]}, "ERR_ADDR_HI");
       env.expect_reg(REG_ERR_COUNT, '1, count, "ERR_COUNT");
       env.expect_reg(REG_IRQ_STATUS, 32'h1, 32'h1, "IRQ_STATUS.ERROR");
@@ -777,7 +776,7 @@ package atc_hn_tb_tests_pkg;
       env.expect_reg(REG_IRQ_STATUS, 32'h1, 0, "IRQ_STATUS after clearing");
     endtask
 
-    task refused(int node, int op, bit [47:0] addr, output atc_hn_txn t);
+    task refused(int node, int op, bit [47:0] addr, output atc_hn_request t);
       env.clear_logs();
       t = env.nodes[node].issue(op, addr, -1, {16{32'hDEAD_0000 | op}}, op == REQ_WRITE_UNIQUE ? 64'hFF : 64'd0);
       if (!t.expect_error) env.error("request meant to be refused is a valid one");
@@ -787,8 +786,8 @@ package atc_hn_tb_tests_pkg;
     endtask
 
     task test_errors_request();
-      atc_hn_txn t;
-      atc_hn_txn first;
+      atc_hn_request t;
+      atc_hn_request first;
       bit [47:0] x = fresh();
       bit [47:0] wrong = x ^ (48'd1 << 6);
       start(1);
@@ -825,7 +824,7 @@ package atc_hn_tb_tests_pkg;
     endtask
 
     task test_slice_errors();
-      atc_hn_txn t;
+      atc_hn_request t;
       bit [47:0] x = fresh();
       bit [47:0] y = fresh();
       bit [47:0] z = fresh();
@@ -842,7 +841,7 @@ package atc_hn_tb_tests_pkg;
         env.error("ReadShared with a slice read error did not get CompData I with error");
       slot = env.ar_log.size() == 1 ? env.ar_log[0].id : -1;
       if (slot < 0) env.error("ReadShared with a slice read error made no single slice read");
-      expect_error_log(ERR_SLICE_READ, -1, slot, x, 1);
+      expect_error_log(ERR_SLICE_READ, 0, slot, x, 1);
       clear_error_log();
       request(16, REQ_READ_ONCE, x, t);
       if (env.cmp_log.size() != 1 || !env.cmp_log[0].error)
@@ -856,7 +855,7 @@ package atc_hn_tb_tests_pkg;
         env.error("WriteUnique with a slice write error did not get Comp with error");
       slot = env.aw_log.size() == 1 ? env.aw_log[0].id : -1;
       if (slot < 0) env.error("WriteUnique with a slice write error made no single slice write");
-      expect_error_log(ERR_SLICE_WRITE, -1, slot, y, 1);
+      expect_error_log(ERR_SLICE_WRITE, 0, slot, y, 1);
       clear_error_log();
       read_unique(1, z);
       env.mem.write_error[z[47:6]] = 1;
@@ -872,7 +871,7 @@ package atc_hn_tb_tests_pkg;
 
     // ReadShared that needs no snoop: request to AR plus R to m_cmp_valid
     task test_perf_latency();
-      atc_hn_txn t;
+      atc_hn_request t;
       int worst = 0;
       start(1);
       large_caches();
@@ -890,12 +889,12 @@ package atc_hn_tb_tests_pkg;
           end
           request(node, REQ_READ_SHARED, x, t);
           if (env.req_log.size() != 1 || env.ar_log.size() != 1 || env.r_log.size() != 1
-              || env.cmp_rise_log.size() != 1 || env.snp_log.size() != 0) begin
+              || env.cmp_log.size() != 1 || env.snp_log.size() != 0) begin
             env.error("latency step did not see exactly one request, AR, R and completion");
             continue;
           end
           latency = int'(env.ar_log[0].cycle - env.req_log[0].cycle)
-              + int'(env.cmp_rise_log[0] - env.r_log[0].cycle);
+              + int'(env.cmp_log[0].cycle - env.r_log[0].cycle);
           if (latency > worst) worst = latency;
         end
       end
@@ -912,7 +911,7 @@ package atc_hn_tb_tests_pkg;
 
     task test_perf_cmp();
       bit [47:0] shared_lines[$];
-      atc_hn_txn t[$];
+      atc_hn_request t[$];
       int count = plusarg("SHARED", 12 * sets);
       int cycles = plusarg("CYCLES", 20000);
       int warmup = 1000;
@@ -967,8 +966,8 @@ package atc_hn_tb_tests_pkg;
     endtask
 
     task test_perf_alloc();
-      atc_hn_txn t[$];
-      int cycles = plusarg("CYCLES", 4000);
+      atc_hn_request t[$];
+      int cycles = plusarg("CYCLES", 20000);
       int warmup = 500;
       int unsigned first;
       longint stop;
