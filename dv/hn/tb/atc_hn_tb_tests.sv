@@ -917,6 +917,7 @@ package atc_hn_tb_tests_pkg;
       int warmup = 1000;
       int unsigned first;
       int unsigned busy;
+      int unsigned snoops;
       longint stop;
       int next_line = 0;
       int next_node = 0;
@@ -955,10 +956,15 @@ package atc_hn_tb_tests_pkg;
           end
           next_node++;
         end
-        if (env.cycle == stop - cycles) first = env.cmp_count;
+        if (env.cycle == stop - cycles) begin
+          first = env.cmp_count;
+          snoops = env.snp_count;
+        end
         env.wait_cycles(1);
       end
       busy = env.cmp_count - first;
+      if (env.snp_count != snoops)
+        env.error($sformatf("%0d snoops in the measured window, the figure needs none", env.snp_count - snoops));
       share = 100.0 * busy / cycles;
       $display("FIGURE hn_perf_cmp %0.1f", share);
       if (busy * 100 < cycles * 95)
@@ -970,6 +976,7 @@ package atc_hn_tb_tests_pkg;
       int cycles = plusarg("CYCLES", 20000);
       int warmup = 500;
       int unsigned first;
+      int unsigned evictions;
       longint stop;
       int next_node = 0;
       real rate;
@@ -998,9 +1005,17 @@ package atc_hn_tb_tests_pkg;
           void'(env.nodes[next_node % 16].issue(REQ_READ_SHARED, fresh()));
           next_node++;
         end
-        if (env.cycle == stop - cycles) first = env.cmp_count;
+        if (env.cycle == stop - cycles) begin
+          first = env.cmp_count;
+          evictions = env.bib_snp_count;
+        end
         env.wait_cycles(1);
       end
+
+      // Every allocation must have evicted a held line, give or take those in flight
+      if (env.bib_snp_count - evictions + 2 * HN_BIB_ENTRIES < env.cmp_count - first)
+        env.error($sformatf("%0d back-invalidations for %0d allocations", env.bib_snp_count - evictions,
+                            env.cmp_count - first));
       rate = real'(env.cmp_count - first) / cycles;
       $display("FIGURE hn_perf_alloc %0.2f", rate);
       if ((env.cmp_count - first) * 2 < cycles)
