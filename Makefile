@@ -41,7 +41,10 @@ VL_WARN := -Wall -Wno-DECLFILENAME
 VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) -Irtl
 VL_TB_FLAGS := $(VL_FLAGS) -Idv/model -Idv/tb
-VL_HN_FLAGS := $(VL_FLAGS) -Idv/hn/model -Idv/hn/tb
+# The home node testbench compiles without C++ optimization: the build is
+# three times faster, and its short tests run about three times slower
+VL_HN_FLAGS := $(VL_FLAGS) -Idv/hn/model -Idv/hn/tb \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: all lint test test-slice test-hn test-long test-verilator test-event \
 	test-hn-verilator test-hn-event test-long-verilator test-long-event check-hn-list \
