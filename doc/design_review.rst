@@ -329,9 +329,14 @@ Home node
 The plan of the snoop-filter home node was read with the requirements by a
 reviewer who had no part in it. All five findings were accepted and the
 design carries each fix. The rows are numbered H1 to H5 to keep them apart
-from the slice's rows. None of the tests and models named here is written
-yet. The models are ``model/hn_messages.m`` (the message model) and
-``model/hn_pipeline.m`` (the pipeline model), run by ``make model``.
+from the slice's rows. The models are ``model/hn_messages.m`` (the message
+model) and ``model/hn_pipeline.m`` (the pipeline model), run by ``make
+model``.
+
+Rows H6 to H11 came later. Once the specification and the unit boundaries
+were written, a second reviewer with no part in them worked cases through
+them (H6 to H9). H10 was found by the reference model when the units first
+ran together, and H11 by the message model.
 
 .. list-table::
    :header-rows: 1
@@ -407,3 +412,66 @@ yet. The models are ``model/hn_messages.m`` (the message model) and
        one allocation every two cycles with the filter full and holders
        answering in 10 cycles.
      - ``hn_perf_cmp`` and ``hn_perf_alloc``
+   * - H6
+     - Node 3 sends ReadShared Y with ``s_req_strb`` all ones, a field the
+       specification says is ignored. The intake writes the request's line
+       and strobes into the data buffer, so the slice's R beat, merged only
+       under clear strobes, is dropped and the CompData carries the request
+       field. A WriteBack with zero strobes writes nothing.
+     - Data corruption
+     - The intake sets the strobes of every allocated slot by opcode: the
+       request's strobes for a WriteUnique, all ones for a WriteBack, none
+       for every other request.
+     - Every home node test: the requester models drive random strobes and
+       data on requests other than WriteUnique
+   * - H7
+     - A dirty BIB entry's B and a clean BIB entry's last snoop response
+       arrive in one cycle, and a request is parked on the clean entry. The
+       BIB reports one free a cycle, so the other free is lost and the
+       request waits for ever.
+     - Hang
+     - The BIB reports one free a cycle, and an entry that has finished
+       stays valid, matching lookups and counting as taken, until its free
+       is reported.
+     - ``hn_bib_two_frees``; the BIB checker asserts that every entry that
+       goes invalid is reported
+   * - H8
+     - A request parked on a full BIB (or on a set whose ways are all busy)
+       is woken by a free, but a request of another line that is looked up
+       one cycle earlier takes the entry. With the right timing this repeats
+       at every free.
+     - Unbounded wait
+     - None in this release. The specification states that such a wait has
+       no bound. A count of woken waiters that S3 honours would bound it.
+     - Listed in the known issues
+   * - H9
+     - Two allocations in consecutive S3 cycles take the last free BIB
+       entry if the full flag does not yet count the first of them, and the
+       second overwrites a valid entry.
+     - Lost holder
+     - The full flag and the free index count the allocation of the
+       previous cycle.
+     - The BIB checker; ``hn_perf_alloc`` (an eviction every cycle with the
+       BIB near full); the pipeline unit testbench (full BIB)
+   * - H10
+     - A WriteUnique's Comp waits in the completion unit under ``m_cmp``
+       backpressure. Its tracker entry retired when the tracker handed the
+       completion over, was taken by a ReadOnce of another line, and sent a
+       snoop with the same ID while the WriteUnique's completion was still
+       owed.
+     - Two transactions on one snoop ID
+     - A completion counts as sent when it leaves on ``m_cmp``. The entry
+       retires only after that handshake.
+     - ``hn_random.few_lines`` and ``hn_random.noncaching`` (the reference
+       model checks that a slot belongs to one transaction)
+   * - H11
+     - Node 0 writes back X and then misses on X again. If its ReadShared X
+       reaches the home node before its WriteBack X, the ReadShared reads
+       the old X from the slice.
+     - Stale data
+     - A requester rule: a node's requests for one line reach the home node
+       in the order it sent them, or the node waits for the Comp of its
+       WriteBack or Evict before it asks for the line again.
+     - The message model, whose nodes keep the second form of the rule;
+       ``hn_line_order`` (a WriteBack and then a ReadShared from one node,
+       in order)
