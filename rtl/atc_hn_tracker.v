@@ -688,7 +688,7 @@ module atc_hn_tracker #(
         {HN_NODE_W{1'b0}},
         2'b00,
         ack_idx,
-        valid_reg[ack_idx] ? laddr_reg[ack_idx] : {HN_LADDR_W{1'b0}}
+        {HN_LADDR_W{1'b0}}
       };
       for (i = 0; i < N; i = i + 1) begin
         if (s3_act_oh[i]) plan_reg[i] <= s3_plan;
