@@ -13,7 +13,10 @@ import tempfile
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
-FILE_LIST = "rtl/atc_slc.f"
+
+# File list of each block. A unit file belongs to the home node when its name
+# starts with atc_hn, and to the slice otherwise.
+FILE_LISTS = {"slice": "rtl/atc_slc.f", "hn": "rtl/atc_hn.f"}
 COLUMNS = ["id", "kind", "file", "line", "operator", "old", "new", "test", "seed", "state", "note"]
 
 # Test that should catch a fault in each unit file
@@ -44,9 +47,19 @@ UNIT_TEST = {
     "atc_learn_hist.v": "policy_exact.pdp",
     "atc_learn.v": "policy_exact.pdp",
     "atc_maint.v": "maint_range",
+    "atc_hn_intake.v": "hn_errors_request",
+    "atc_hn_tracker.v": "hn_random.few_lines",
+    "atc_hn_decide.v": "hn_decision_table",
+    "atc_hn_pipe.v": "hn_decision_table",
+    "atc_hn_bib.v": "hn_random.few_lines",
+    "atc_hn_snoop.v": "hn_random.few_lines",
+    "atc_hn_memif.v": "hn_random.few_lines",
+    "atc_hn_cmp.v": "hn_random.few_lines",
+    "atc_hn_dbuf.v": "hn_random.few_lines",
+    "atc_hn_regs.v": "hn_errors_request",
 }
 
-SKIPPED_FILES = re.compile(r"atc_ram_\w+\.v|atc_slc\.v")
+SKIPPED_FILES = re.compile(r"atc_ram_\w+\.v|atc_slc\.v|atc_hn\.v")
 
 SKIPPED_LINES = re.compile(
     r"^\s*(input|output|inout|localparam|parameter|module|endmodule|integer|genvar|"
@@ -271,12 +284,19 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def unit_files():
+def block_of(path):
+    return "hn" if os.path.basename(path).startswith("atc_hn") else "slice"
+
+
+def unit_files(block):
+    """Unit files of a block. Units that the home node shares with the slice,
+    such as the SECDED coders, are drawn with the slice."""
     files = []
-    with open(os.path.join(ROOT, FILE_LIST)) as handle:
+    with open(os.path.join(ROOT, FILE_LISTS[block])) as handle:
         for raw in handle:
             word = raw.strip()
-            if word.endswith(".v") and not SKIPPED_FILES.search(os.path.basename(word)):
+            name = os.path.basename(word)
+            if word.endswith(".v") and not SKIPPED_FILES.search(name) and block_of(word) == block:
                 files.append(word)
     return files
 
@@ -289,6 +309,8 @@ def main():
     parser.add_argument("--add", action="store_true",
                         help="append rows to an existing table (needs a new seed)")
     parser.add_argument("--list", action="store_true", help="print the candidate pools only")
+    parser.add_argument("--block", choices=sorted(FILE_LISTS), default="slice",
+                        help="block whose unit files are drawn from")
     parser.add_argument("--files", nargs="+", default=[],
                         help="draw only from these unit files (names without folder)")
     opts = parser.parse_args()
@@ -300,7 +322,7 @@ def main():
         sys.exit("seed %s was drawn before" % opts.seed)
 
     pools = {"control": {}, "datapath": {}}
-    for path in unit_files():
+    for path in unit_files(opts.block):
         name = os.path.basename(path)
         if opts.files and name not in opts.files:
             continue
@@ -308,9 +330,9 @@ def main():
             sys.exit("no test named for %s" % name)
         for file, number, kind, text in candidates(path):
             pools[kind]["%s:%d" % (file, number)] = text
-    missing = set(opts.files) - {os.path.basename(path) for path in unit_files()}
+    missing = set(opts.files) - {os.path.basename(path) for path in unit_files(opts.block)}
     if missing:
-        sys.exit("not unit files of %s: %s" % (FILE_LIST, ", ".join(sorted(missing))))
+        sys.exit("not unit files of %s: %s" % (FILE_LISTS[opts.block], ", ".join(sorted(missing))))
     if opts.list:
         for kind, pool in pools.items():
             print("%s: %d lines" % (kind, len(pool)))
