@@ -16,9 +16,19 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 from run_tests import read_known, read_list  # noqa: E402
+from draw import block_of  # noqa: E402
 
 TABLE = os.path.join(HERE, "mutants.tsv")
-TEST_LIST = os.path.join(ROOT, "dv", "tests", "list.txt")
+
+# Each block's test list, the SET_W of a test without @N, the Makefile target
+# that runs a list in the event simulator with the variable naming the list
+# and the folder of its logs, and the Verilator binary of a build
+BLOCKS = {
+    "slice": {"list": "dv/tests/list.txt", "setw": "7", "target": "test-event",
+              "list_var": "EVENT_LIST", "logs": "logs_ev", "binary": "vl_%s/Vtb_slc"},
+    "hn": {"list": "dv/hn/tests/list.txt", "setw": "2", "target": "test-hn-event",
+           "list_var": "HN_TEST_LIST", "logs": "logs_hn_ev", "binary": "vl_hn_%s/Vtb_hn"},
+}
 KNOWN = os.path.join(ROOT, "doc", "known_issues.rst")
 MAX_WAIVERS = 2
 SETTLED = ("waived", "equivalent")
@@ -100,15 +110,15 @@ def test_command(binary, name, args):
         "+verilator+seed+" + seed, "+verilator+rand+reset+2"]
 
 
-def set_width(args):
+def set_width(block, args):
     for word in args:
         if word.startswith("@"):
             return word[1:]
-    return "7"
+    return BLOCKS[block]["setw"]
 
 
-def build(copy, objects, setw, jobs, log):
-    binary = os.path.join(objects, "vl_%s" % setw, "Vtb_slc")
+def build(copy, objects, block, setw, jobs, log):
+    binary = os.path.join(objects, BLOCKS[block]["binary"] % setw)
     with open(log, "w") as handle:
         code = subprocess.call(["make", "-C", copy, "BUILD=" + objects, "JOBS=%d" % jobs,
                                 binary], stdout=handle, stderr=subprocess.STDOUT)
@@ -138,16 +148,17 @@ def run_test(binary, name, args, folder, log, timeout):
     return passed, timed_out, seconds, text
 
 
-def run_event(copy, name, args, folder, timeout):
+def run_event(copy, block, name, args, folder, timeout):
     """Run one test in the event simulator through the Makefile. Return passed,
     timed out, seconds and the log text."""
+    setup = BLOCKS[block]
     listing = os.path.join(folder, "list.txt")
     with open(listing, "w") as handle:
         handle.write(" ".join([name] + args) + "\n")
     start = time.time()
     # No known-issues list here: a mutant's test must simply pass
-    command = ["make", "-s", "-C", copy, "BUILD=" + folder, "JOBS=1", "EVENT_LIST=" + listing,
-               "KNOWN=/dev/null", "test-event"]
+    command = ["make", "-s", "-C", copy, "BUILD=" + folder, "JOBS=1",
+               "%s=%s" % (setup["list_var"], listing), "KNOWN=/dev/null", setup["target"]]
     with open(os.path.join(folder, "make.log"), "w") as handle:
         proc = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
                                 start_new_session=True)
@@ -161,7 +172,7 @@ def run_event(copy, name, args, folder, timeout):
             timed_out = True
     seconds = time.time() - start
     text = ""
-    log = os.path.join(folder, "logs_ev", name + ".log")
+    log = os.path.join(folder, setup["logs"], name + ".log")
     if os.path.exists(log):
         with open(log, errors="replace") as handle:
             text = handle.read()
@@ -178,7 +189,7 @@ def kill_reason(text):
         if "Assertion failed in" in line and "atc_tb_pkg" not in line:
             return "assertion in " + line.split("%Error: ", 1)[-1].split(":")[0]
     for line in text.split("\n"):
-        found = re.search(r"(dv/(?:checkers|formal)/\w+\.sv)", line)
+        found = re.search(r"(dv/(?:hn/)?(?:checkers|formal)/\w+\.sv)", line)
         if found and "assert" in line.lower():
             return "assertion in " + os.path.basename(found.group(1))
     for line in text.split("\n"):
@@ -224,42 +235,48 @@ def run_formal(copy, name, folder, timeout):
 
 
 def run_baseline(opts, source, tests, work):
-    """Build the unmutated copy and run every test that a mutant names."""
+    """Build the unmutated copy and run every test that a mutant names. The
+    tests are keyed by block and name."""
     say("baseline: building")
     os.makedirs(work, exist_ok=True)
     results = {}
     binaries = {}
-    simulated = {name: args for name, args in tests.items() if not formal_task(name)}
+    simulated = {key: args for key, args in tests.items() if not formal_task(key[1])}
     if opts.sim == "event":
         simulated = {}
-    for setw in sorted({set_width(args) for args in simulated.values()}):
+    for block, setw in sorted({(key[0], set_width(key[0], args))
+                               for key, args in simulated.items()}):
         # Nothing else runs yet, so the baseline build takes every job
-        binaries[setw] = build(source, os.path.join(work, "obj"), setw,
-                               max(opts.jobs, opts.build_jobs),
-                               os.path.join(work, "build_%s.log" % setw))
+        suffix = setw if block == "slice" else "%s_%s" % (block, setw)
+        binaries[block, setw] = build(source, os.path.join(work, "obj"), block, setw,
+                                      max(opts.jobs, opts.build_jobs),
+                                      os.path.join(work, "build_%s.log" % suffix))
 
-    def one(name):
+    def one(key):
+        block, name = key
         if formal_task(name):
             passed, timed_out, seconds, status = run_formal(source, name, work, opts.timeout_max)
-            return name, passed, seconds, not timed_out and status != "proof did not run"
-        args = tests[name]
+            return key, passed, seconds, not timed_out and status != "proof did not run"
+        args = tests[key]
         if opts.sim == "event":
             folder = os.path.join(work, name)
             os.makedirs(folder, exist_ok=True)
-            passed, _, seconds, text = run_event(source, name, args, folder, opts.timeout_max)
-            return name, passed, seconds, "test %s," % name in text
-        binary = binaries[set_width(args)]
+            passed, _, seconds, text = run_event(source, block, name, args, folder,
+                                                 opts.timeout_max)
+            return key, passed, seconds, "test %s," % name in text
+        binary = binaries[block, set_width(block, args)]
         if binary is None:
-            return name, False, 0.0, False
+            return key, False, 0.0, False
         passed, _, seconds, text = run_test(binary, name, args, work,
                                             os.path.join(work, name + ".log"), opts.timeout_max)
-        return name, passed, seconds, "test %s," % name in text
+        return key, passed, seconds, "test %s," % name in text
 
     # A test that gave no result at all (no build, a crash, a time-out) is
     # not a failing unit: the run cannot be judged
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        for name, passed, seconds, ran in pool.map(one, sorted(tests)):
-            results[name] = (passed, seconds, ran)
+        for key, passed, seconds, ran in pool.map(one, sorted(tests)):
+            name = key[1]
+            results[key] = (passed, seconds, ran)
             say("baseline: %-26s %s [%.1f s]" % (
                 name, "PASS" if passed else "FAIL" if ran else "NO RESULT", seconds))
     return results
@@ -289,10 +306,12 @@ def run_mutant(opts, row, source, baseline_seconds, tests):
             return "survived", "proof passed in %.0f s%s" % (seconds, where)
         return "killed", status + where
 
-    args = tests[row["test"]]
+    block = block_of(row["file"])
+    args = tests[block][row["test"]]
     if opts.sim == "event":
         timeout = min(opts.timeout_max, max(120.0, 10 * baseline_seconds))
-        passed, timed_out, seconds, text = run_event(copy, row["test"], args, folder, timeout)
+        passed, timed_out, seconds, text = run_event(copy, block, row["test"], args, folder,
+                                                     timeout)
         if not opts.keep:
             shutil.rmtree(copy, ignore_errors=True)
         if timed_out:
@@ -309,7 +328,7 @@ def run_mutant(opts, row, source, baseline_seconds, tests):
     # Start from the baseline objects with their times kept, so make compiles
     # only the C++ files whose text the mutant changes
     shutil.copytree(os.path.join(opts.build, "baseline", "obj"), objects, symlinks=True)
-    binary = build(copy, objects, set_width(args), opts.build_jobs,
+    binary = build(copy, objects, block, set_width(block, args), opts.build_jobs,
                    os.path.join(folder, "build.log"))
     if binary is None:
         return "not built", "see build.log"
@@ -358,10 +377,17 @@ def main():
         other = dict(entry.split("=", 1) if "=" in entry else ("*", entry) for entry in opts.test)
         chosen = [dict(row, test=other.get(row["id"], other.get("*", row["test"])))
                   for row in chosen]
-    tests = {name: args for name, args in read_list(TEST_LIST)}
+    # A block whose test list does not exist yet has no test to pass, so its
+    # rows wait like those of a failing test
+    tests = {}
+    for block, setup in BLOCKS.items():
+        path = os.path.join(ROOT, setup["list"])
+        if os.path.exists(path):
+            tests[block] = {name: args for name, args in read_list(path)}
     known = read_known(KNOWN)
-    missing = sorted({row["test"] for row in chosen
-                      if row["test"] not in tests and not formal_task(row["test"])})
+    listed = [row for row in chosen if block_of(row["file"]) in tests]
+    missing = sorted({row["test"] for row in listed if row["test"] not in
+                      tests[block_of(row["file"])] and not formal_task(row["test"])})
     if missing:
         say("tests missing from the list: " + ", ".join(missing))
         return 1
@@ -378,7 +404,8 @@ def main():
     else:
         label = subprocess.run(["git", "-C", ROOT, "rev-parse", "--short", opts.source],
                                check=True, capture_output=True, text=True).stdout.strip()
-    named = {row["test"]: tests.get(row["test"], []) for row in chosen}
+    named = {(block_of(row["file"]), row["test"]):
+             tests[block_of(row["file"])].get(row["test"], []) for row in listed}
     baseline = run_baseline(opts, source, named, os.path.join(opts.build, "baseline"))
 
     # A unit joins when its own test passes; until then its rows are skipped
@@ -386,7 +413,13 @@ def main():
     runnable = []
     results = {}
     for row in chosen:
-        passed, _, ran = baseline[row["test"]]
+        block = block_of(row["file"])
+        if block not in tests:
+            where = BLOCKS[block]["list"]
+            results[row["id"]] = ("waiting", "%s does not exist" % where)
+            say("%s: skipped, the test list %s does not exist" % (row["id"], where))
+            continue
+        passed, _, ran = baseline[block, row["test"]]
         if passed:
             runnable.append(row)
         elif not ran:
@@ -400,7 +433,8 @@ def main():
 
     def one(row):
         say("%s: running %s on %s:%s" % (row["id"], row["test"], row["file"], row["line"]))
-        state, note = run_mutant(opts, row, source, baseline[row["test"]][1], tests)
+        seconds = baseline[block_of(row["file"]), row["test"]][1]
+        state, note = run_mutant(opts, row, source, seconds, tests)
         say("%s: %s (%s)" % (row["id"], state, note))
         return row["id"], state, note
 
