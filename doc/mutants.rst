@@ -17,8 +17,11 @@ and a later draw only adds rows.
 Drawing the lines
 -----------------
 
-``dv/mutants/draw.py`` reads the unit files of ``rtl/atc_slc.f``, leaving
-out the RAM wrappers and the top level. It skips declarations, ``for``
+``dv/mutants/draw.py`` reads the unit files of one block, ``rtl/atc_slc.f``
+for the slice or ``rtl/atc_hn.f`` for the home node (``--block hn``), leaving
+out the RAM wrappers and the two top levels. A file belongs to the home node
+when its name starts with ``atc_hn``. The SECDED coders, which the home node
+shares with the slice, are drawn only with the slice. The drawer skips declarations, ``for``
 headers and the reset branches (every test starts with a reset, so a fault
 there says nothing about the tests). A line is a candidate when at least one
 operator of the list below applies to it.
@@ -71,6 +74,18 @@ Unit files                                         Test
 ``atc_maint.v``                                    maint_range
 =================================================  ===========================
 
+The home node rows run against the home node's own tests.
+
+=================================================  ===========================
+Unit files                                         Test
+=================================================  ===========================
+``atc_hn_intake.v``, ``atc_hn_regs.v``             hn_errors_request
+``atc_hn_decide.v``, ``atc_hn_pipe.v``             hn_decision_table
+``atc_hn_tracker.v``, ``atc_hn_bib.v``,            hn_random.few_lines
+``atc_hn_snoop.v``, ``atc_hn_memif.v``,
+``atc_hn_cmp.v``, ``atc_hn_dbuf.v``
+=================================================  ===========================
+
 A survivor's row may later name a better test, or a proof task, once a check
 that the fault violates has been written.
 
@@ -94,7 +109,11 @@ Each mutant then gets its own copy. The old text is found on its line, or
 by its text at the nearest place if the line has moved, and replaced by the
 new text. The test runs in the event simulator through the Makefile's
 ``test-event`` target, with the plusargs of ``dv/tests/list.txt`` and no
-known-issues list, so any failure counts. A proof task runs with ``sby`` in
+known-issues list, so any failure counts. A home node row runs through
+``test-hn-event`` instead, with the plusargs of ``dv/hn/tests/list.txt``,
+where a test without an ``@N`` marker runs at ``SET_W=2``. Until the home
+node's test list exists, its rows are skipped like those of a failing
+test. A proof task runs with ``sby`` in
 the mutated copy instead, and its baseline is the same task on the
 unmutated copy. ``--sim verilator`` builds each copy with the Makefile's
 Verilator rule instead, starting from the baseline's object files. That is far
