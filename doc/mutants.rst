@@ -146,7 +146,9 @@ replacement rows drawn from the same unit file.
 ``make mutants`` runs every mutant whose test passes, ``JOBS`` at a time.
 It fails when a mutant survives or times out and is neither equivalent nor
 waived, when a row has to leave the runs, and when a test gives no result
-on the baseline. It prints its run time on the last line. A single mutant
+on the baseline. After the baseline it prints the expected cost of the
+mutant runs, taking each mutant as long as its test ran unmutated, and it
+prints its run time on the last line. A single mutant
 is run with ``run.py --build DIR m07``. ``--record`` writes the results into
 the table (``make mutants MUTANT_ARGS=--record``), and ``--test NAME`` tries
 the chosen mutants against another test without recording anything.

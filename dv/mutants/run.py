@@ -431,6 +431,11 @@ def main():
             results[row["id"]] = ("waiting", "%s is %s" % (row["test"], why))
             say("%s: skipped, its test %s is %s" % (row["id"], row["test"], why))
 
+    # Expected cost, taking each mutant as long as its test's baseline run
+    expected = sum(baseline[block_of(row["file"]), row["test"]][1] for row in runnable)
+    say("mutants: %d to run, about %.0f s of runs, %.0f s at %d jobs" % (
+        len(runnable), expected, expected / max(1, opts.jobs), max(1, opts.jobs)))
+
     def one(row):
         say("%s: running %s on %s:%s" % (row["id"], row["test"], row["file"], row["line"]))
         seconds = baseline[block_of(row["file"]), row["test"]][1]
