@@ -119,6 +119,16 @@ the name only labels a variant, so ``random_multi.few_ids`` runs
 The tests start from a random slice ID and a random reset length, and rely on
 no initial value inside the slice.
 
+CI runs the tests of ``dv/tests/list.txt`` through ``make test``, in
+Verilator and in the event simulator, and the same list again at ``SET_W`` 7
+under ``make coverage``. The mutants take their tests from that list too.
+The long runs are in ``dv/tests/long.txt`` and run only with ``make
+test-long``: the full-size exact runs, the PDP loops over 24 and 40 lines,
+and the isolation variants at twice the specified load. Every feature they
+check is also checked by a test that CI runs, and the known issues list each
+with its reason (Run outside CI). ``make test`` also runs the home node's
+list, and ``make test-slice`` runs the slice's list alone.
+
 ==================  =========================================================
 Test                What it checks
 ==================  =========================================================
@@ -515,7 +525,8 @@ stops teaching what it should fails as well:
   three values.
 
 The loop figures below come from the list's seeds at SET_W 7, measured by
-``make test`` on the integrated RTL with the 16-slot sampler. In the
+``make test`` on the integrated RTL with the 16-slot sampler. The 24 and 40
+line loops now run in ``make test-long``. In the
 ``repl_loop`` runs every lookup matched the scoreboard, and in the
 ``pdp_loop`` runs every lookup matched the model and ``PDP_PD`` read the
 loop length.
@@ -674,9 +685,12 @@ tagpipe    ``atc_tagpipe``, ``atc_repl``,                   10
 its first line but with its model in ``build/unit/<bench>``. The benches
 share ``JOBS`` compile jobs, two to a bench, and the largest start first. A
 bench passes when it builds, exits with 0 within ``UNIT_TIMEOUT`` seconds
-(300 by default) and prints exactly one pass line and no line with
-``FAIL`` or ``%Error``. Anything else, a crash or a time-out among them, is
-a failure. The target prints one line per bench with its build and run
+(300 by default) and prints exactly one pass line and no line that starts
+with ``FAIL`` or ``ERROR`` or holds ``%Error`` or ``%Fatal``. Anything else,
+a crash or a time-out among them, is a failure. A bench that finds an error
+ends with ``$fatal``, so it also exits non-zero when run by hand, and the
+runner names a failure line that comes with exit 0 as a fault of the bench.
+The target prints one line per bench with its build and run
 times and fails if any bench fails. ``python3 dv/unit/run.py regs mshr``
 runs some of the benches alone.
 
