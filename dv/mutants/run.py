@@ -148,6 +148,30 @@ def run_test(binary, name, args, folder, log, timeout):
     return passed, timed_out, seconds, text
 
 
+def kill_tree(pid):
+    """Kill a process, its descendants and their process groups. The test
+    runner starts each simulator in a session of its own, so killing the
+    group of make alone would leave the simulator running."""
+    parents = {}
+    for entry in os.listdir("/proc"):
+        if entry.isdigit():
+            try:
+                with open("/proc/%s/stat" % entry) as handle:
+                    fields = handle.read().rsplit(")", 1)[1].split()
+            except OSError:
+                continue
+            parents.setdefault(int(fields[1]), []).append(int(entry))
+    tree = [pid]
+    for member in tree:
+        tree.extend(parents.get(member, []))
+    for member in tree:
+        for kill in (lambda: os.killpg(os.getpgid(member), 9), lambda: os.kill(member, 9)):
+            try:
+                kill()
+            except OSError:
+                pass
+
+
 def run_event(copy, block, name, args, folder, timeout):
     """Run one test in the event simulator through the Makefile. Return passed,
     timed out, seconds and the log text."""
@@ -166,7 +190,7 @@ def run_event(copy, block, name, args, folder, timeout):
             code = proc.wait(timeout=timeout)
             timed_out = False
         except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, 9)
+            kill_tree(proc.pid)
             proc.wait()
             code = None
             timed_out = True
