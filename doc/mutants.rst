@@ -280,6 +280,76 @@ m51 (``atc_learn_hist.v``)
    short of half, and compares the learned distance with the model after
    the third epoch. The mutant makes it 1 instead of 2.
 
+Home node
+---------
+
+The home node has its own 20 rows, m57 to m76, drawn as a later draw that
+only adds rows (``draw.py --block hn --add --seed 20261236 --control 10
+--datapath 10``) from the unit files of ``rtl/atc_hn.f`` at commit 952a5a7.
+They are 10 control and 10 datapath lines. The draw gave six lines to the
+tracker, four to the memory manager, three to the request intake, two each
+to the filter pipeline and the registers and one each to the decision
+table, the BIB and the snoop unit. The completion unit and the data buffer
+drew none. As with the slice, every row is a deliberate bug that is applied
+only to a copy in the build folder.
+
+The table was committed before the first run. The recorded run is
+``run.py --jobs 3 --record m57 ... m76`` at commit 2974526, in the event
+simulator on a shared machine, after the three tests had passed unmutated
+(``hn_decision_table`` in 10.7 s, ``hn_errors_request`` in 3.4 s and
+``hn_random.few_lines`` in 12.2 s). The runner expected 65 s of mutant runs
+at three jobs. The run took 202 s, most of it spent waiting on the two
+time-outs.
+
+=============  ======================================================
+Result         Rows
+=============  ======================================================
+killed         m57, m58, m60 to m63, m65 to m69, m71, m73 to m76
+survived       m70, m72
+timeout        m59, m64
+=============  ======================================================
+
+Eight rows are killed by the cycle watchdog, seven by a bound assertion of
+the unit's own checker and m60 by a testbench error. m67 survived
+``hn_errors_request``, in which the holding buffer never seems to hold two
+requests. Its row now names ``hn_random.few_lines``, where the watchdog ends
+the run (run alone at commit ba12703).
+
+The following rows are not killed, and ``make mutants`` fails on them
+until each gets a test that catches it or a written waiver.
+
+m59 and m64 (``atc_hn_memif.v``)
+   Both faults are in the AW issue logic of the memory manager, and both
+   reuse a slice write ID while its write is still open. The testbench
+   reports it within a few thousand cycles (``memory: AW ID 64 reused
+   while its write is open``, and for m64 also the ``a_b_slot`` assertion
+   of ``atc_hn_memif_chk.sv``), but an error does not stop the test. The
+   run goes on toward the testbench's cycle limit, repeating the errors in
+   every cycle, and after 122 s it is counted as a time-out, which is no
+   kill. A testbench that stops after its first errors would turn both
+   into kills.
+
+m70 (``atc_hn_pipe.v``)
+   A lookup right behind a write of the same row sees every way as
+   uncorrectable. The row it writes back is the correct one, so the only
+   effect is a false filter error, logged in ``ERR_COUNT`` and
+   ``ERR_INFO`` and raised in ``IRQ_STATUS``. No top-level test checks
+   that traffic without injected errors leaves the error registers clear.
+   The mutant also passes ``hn_set_b2b``, ``hn_victim_b2b``,
+   ``hn_random.few_lines`` and ``hn_smoke`` (runs by hand, not recorded).
+   A check of the error registers at the end of each test, like the
+   slice's ``ecc_clean``, is needed.
+
+m72 (``atc_hn_regs.v``)
+   A write to ``ECC_CORR`` sets the corrected-error counter to all ones
+   instead of clearing it. No top-level test writes ``ECC_CORR``. The
+   registers' unit testbench (``tb_hn_regs``) does, and its run on the
+   mutated copy fails the ``a_read`` assertion of ``atc_hn_regs_chk.sv``
+   while the unmutated copy passes (by hand, at commit 4b251c5). The runner
+   takes only top-level tests and proof tasks, so the row stays a survivor
+   until a top-level test clears the counter or the runner learns to run
+   unit testbenches.
+
 Table
 -----
 
@@ -685,4 +755,144 @@ Table
      - ``offer_next       = {CLASSES{1'b0}};``
      - ``offer_next       = {CLASSES{1'b1}};``
      - replay_release_park
+     - killed
+   * - m57
+     - control
+     - ``atc_hn_decide.v:57``
+     - ``self = caching ? ({{(HN_CNODES - 1) {1'b0}}, 1'b1} << src[HN_CNODE_W-1:0]) : {HN_CNODES{1'b0}};``
+     - ``self = caching ? ({{(HN_CNODES - 1) {1'b0}}, 1'b0} << src[HN_CNODE_W-1:0]) : {HN_CNODES{1'b0}};``
+     - hn_decision_table
+     - killed
+   * - m58
+     - control
+     - ``atc_hn_bib.v:90``
+     - ``q_hit = 1'b0;``
+     - ``q_hit = 1'b1;``
+     - hn_random.few_lines
+     - killed
+   * - m59
+     - control
+     - ``atc_hn_memif.v:420``
+     - ``if (bib_aw_fire && !aw_bypass_bib) begin``
+     - ``if (bib_aw_fire || !aw_bypass_bib) begin``
+     - hn_random.few_lines
+     - timeout
+   * - m60
+     - control
+     - ``atc_hn_tracker.v:568``
+     - ``cmp_grant = (cmp_plan[PLAN_M_IF_DIRTY] && snp_dirty_reg[cmp_idx]) ? GRANT_M :``
+     - ``cmp_grant = (cmp_plan[PLAN_M_IF_DIRTY] || snp_dirty_reg[cmp_idx]) ? GRANT_M :``
+     - hn_random.few_lines
+     - killed
+   * - m61
+     - control
+     - ``atc_hn_memif.v:317``
+     - ``assign aw_free = (!awvalid_reg || m_axi_awready) && (wq_count_reg < WQ_DEPTH);``
+     - ``assign aw_free = (!awvalid_reg) && (wq_count_reg < WQ_DEPTH);``
+     - hn_random.few_lines
+     - killed
+   * - m62
+     - control
+     - ``atc_hn_intake.v:138``
+     - ``push = in_fire && !take_in;``
+     - ``push = in_fire && take_in;``
+     - hn_errors_request
+     - killed
+   * - m63
+     - control
+     - ``atc_hn_tracker.v:431``
+     - ``~wr_need_reg & ~wr_out_reg));``
+     - ``wr_need_reg & ~wr_out_reg));``
+     - hn_random.few_lines
+     - killed
+   * - m64
+     - control
+     - ``atc_hn_memif.v:323``
+     - ``assign aw_bypass_trk = aw_free && !aw_pick[HN_SID_W] && trk_aw_room && !aw_bypass_bib;``
+     - ``assign aw_bypass_trk = aw_free && !aw_pick[HN_SID_W] || trk_aw_room && !aw_bypass_bib;``
+     - hn_random.few_lines
+     - timeout
+   * - m65
+     - control
+     - ``atc_hn_regs.v:191``
+     - ``assign s_apb_pslverr = s_apb_psel & s_apb_penable & apb_err_reg;``
+     - ``assign s_apb_pslverr = s_apb_psel | s_apb_penable & apb_err_reg;``
+     - hn_errors_request
+     - killed
+   * - m66
+     - control
+     - ``atc_hn_snoop.v:277``
+     - ``dirty_reg[req_id]  <= 1'b0;``
+     - ``dirty_reg[req_id]  <= 1'b1;``
+     - hn_random.few_lines
+     - killed
+   * - m67
+     - datapath
+     - ``atc_hn_intake.v:184``
+     - ``entry_reg[1] <= entry_next[1];``
+     - ``entry_reg[0] <= entry_next[1];``
+     - hn_random.few_lines
+     - killed
+   * - m68
+     - datapath
+     - ``atc_hn_pipe.v:433``
+     - ``victim = lowest_way(~valid_c);``
+     - ``victim = lowest_way(valid_c);``
+     - hn_decision_table
+     - killed
+   * - m69
+     - datapath
+     - ``atc_hn_tracker.v:417``
+     - ``cmp_out_next = (cmp_out_reg & ~cmp_left_oh) | (cmp_grant_oh & {N{cmp_fire}});``
+     - ``cmp_out_next = (cmp_out_reg & ~cmp_left_oh) | (cmp_grant_oh | {N{cmp_fire}});``
+     - hn_random.few_lines
+     - killed
+   * - m70
+     - datapath
+     - ``atc_hn_pipe.v:391``
+     - ``uncorr_c = same_row ? {HN_WAYS{1'b0}} : s3_uncorr_reg;``
+     - ``uncorr_c = same_row ? {HN_WAYS{1'b1}} : s3_uncorr_reg;``
+     - hn_decision_table
+     - survived
+   * - m71
+     - datapath
+     - ``atc_hn_memif.v:261``
+     - ``assign bib_slot = HN_BIB_BASE | {{(HN_SID_W - HN_BIB_W) {1'b0}}, bib_aw_idx};``
+     - ``assign bib_slot = HN_BIB_BASE | {{(HN_SID_W - HN_BIB_W) {1'b1}}, bib_aw_idx};``
+     - hn_random.few_lines
+     - killed
+   * - m72
+     - datapath
+     - ``atc_hn_regs.v:220``
+     - ``assign ecc_corr_base = ecc_clear ? {CNT_W{1'b0}} : ecc_corr_reg;``
+     - ``assign ecc_corr_base = ecc_clear ? {CNT_W{1'b1}} : ecc_corr_reg;``
+     - hn_errors_request
+     - survived
+   * - m73
+     - datapath
+     - ``atc_hn_intake.v:103``
+     - ``assign bad_opcode = (s_req_opcode == REQ_UNDEFINED) ||``
+     - ``assign bad_opcode = (s_req_opcode != REQ_UNDEFINED) ||``
+     - hn_errors_request
+     - killed
+   * - m74
+     - datapath
+     - ``atc_hn_tracker.v:408``
+     - ``rd_out_next = (rd_out_reg & ~rd_oh) | (ar_grant & {N{ar_fire}});``
+     - ``rd_out_next = (rd_out_reg & ~rd_oh) | (ar_grant | {N{ar_fire}});``
+     - hn_random.few_lines
+     - killed
+   * - m75
+     - datapath
+     - ``atc_hn_tracker.v:351``
+     - ``{N{alloc_fire && !alloc_err}};``
+     - ``{N{alloc_fire && alloc_err}};``
+     - hn_random.few_lines
+     - killed
+   * - m76
+     - datapath
+     - ``atc_hn_tracker.v:338``
+     - ``s3_park_oh = s3_oh & {N{!s3_active}};``
+     - ``s3_park_oh = s3_oh & {N{s3_active}};``
+     - hn_random.few_lines
      - killed
