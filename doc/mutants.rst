@@ -345,7 +345,7 @@ m72 (``atc_hn_regs.v``)
    instead of clearing it. No top-level test writes ``ECC_CORR``. The
    registers' unit testbench (``tb_hn_regs``) does, and its run on the
    mutated copy fails the ``a_read`` assertion of ``atc_hn_regs_chk.sv``
-   while the unmutated copy passes (by hand, at commit 4b251c5). The runner
+   while the unmutated copy passes (by hand, at commit 2974526). The runner
    takes only top-level tests and proof tasks, so the row stays a survivor
    until a top-level test clears the counter or the runner learns to run
    unit testbenches.
