@@ -172,6 +172,27 @@ def kill_tree(pid):
                 pass
 
 
+LOG_KEPT = 1 << 24
+
+
+def read_log(path):
+    """Read a test log, keeping only its head and tail when it is long. A
+    mutant that makes a check fail in every cycle can write gigabytes before
+    its time-out, so such a log is also cut down on disk."""
+    size = os.path.getsize(path)
+    with open(path, "rb") as handle:
+        if size <= 2 * LOG_KEPT:
+            data = handle.read()
+        else:
+            head = handle.read(LOG_KEPT)
+            handle.seek(size - LOG_KEPT)
+            data = head + b"\n[log cut]\n" + handle.read()
+    if size > 2 * LOG_KEPT:
+        with open(path, "wb") as handle:
+            handle.write(data)
+    return data.decode(errors="replace")
+
+
 def run_event(copy, block, name, args, folder, timeout):
     """Run one test in the event simulator through the Makefile. Return passed,
     timed out, seconds and the log text."""
@@ -198,8 +219,7 @@ def run_event(copy, block, name, args, folder, timeout):
     text = ""
     log = os.path.join(folder, setup["logs"], name + ".log")
     if os.path.exists(log):
-        with open(log, errors="replace") as handle:
-            text = handle.read()
+        text = read_log(log)
     passed = (code == 0 and "TEST %s PASSED" % name in text
               and "ERROR" not in text.replace("ERRORS: 0", ""))
     return passed, timed_out, seconds, text
