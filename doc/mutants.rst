@@ -113,7 +113,9 @@ known-issues list, so any failure counts. A home node row runs through
 ``test-hn-event`` instead, with the plusargs of ``dv/hn/tests/list.txt``,
 where a test without an ``@N`` marker runs at ``SET_W=2``. Until the home
 node's test list exists, its rows are skipped like those of a failing
-test. A proof task runs with ``sby`` in
+test. A test log longer than 32 MiB is cut to its first and last
+16 MiB, because a mutant that fails a check in every cycle can write
+gigabytes before its time-out. A proof task runs with ``sby`` in
 the mutated copy instead, and its baseline is the same task on the
 unmutated copy. ``--sim verilator`` builds each copy with the Makefile's
 Verilator rule instead, starting from the baseline's object files. That is far
