@@ -820,21 +820,26 @@ Error codes
 | 4    | ``ERR_SLICE_WRITE``       | 0         | slot        | the access's   |
 |      |                           |           |             | line           |
 +------+---------------------------+-----------+-------------+----------------+
-| 5    | ``ERR_SRSP_UNEXPECTED``   | responder | snoop ID    | 0              |
+| 5    | ``ERR_SRSP_UNEXPECTED``   | responder | snoop ID    | the snooped    |
+|      |                           |           |             | line, or 0     |
 +------+---------------------------+-----------+-------------+----------------+
-| 6    | ``ERR_SRSP_DIRTY_TWICE``  | responder | snoop ID    | 0              |
+| 6    | ``ERR_SRSP_DIRTY_TWICE``  | responder | snoop ID    | the snooped    |
+|      |                           |           |             | line           |
 +------+---------------------------+-----------+-------------+----------------+
-| 7    | ``ERR_SRSP_DIRTY_SHARED`` | responder | snoop ID    | 0              |
+| 7    | ``ERR_SRSP_DIRTY_SHARED`` | responder | snoop ID    | the snooped    |
+|      |                           |           |             | line           |
 +------+---------------------------+-----------+-------------+----------------+
 | 8    | ``ERR_ACK_UNEXPECTED``    | 0         | home ID     | 0              |
 +------+---------------------------+-----------+-------------+----------------+
-| 9    | ``ERR_FILTER_UNCORR``     | requester | way         | the looked-up  |
-|      |                           |           |             | line (its set  |
-|      |                           |           |             | bits give the  |
-|      |                           |           |             | set)           |
+| 9    | ``ERR_FILTER_UNCORR``     | 0         | way         | the set, in    |
+|      |                           |           |             | the set bits,  |
+|      |                           |           |             | with the tag   |
+|      |                           |           |             | bits 0         |
 +------+---------------------------+-----------+-------------+----------------+
 
-The line is captured as address bits [47:9]. ``ERR_ADDR`` reads bits [8:0]
+The snooped line of a response error is the line of the snoop with that ID
+while one is outstanding. An unexpected response to an ID with no snoop
+outstanding logs line 0. The line is captured as address bits [47:9]. ``ERR_ADDR`` reads bits [8:0]
 as zero, also for a request with the wrong slice.
 
 Registers

@@ -148,17 +148,19 @@ module atc_hn_regs #(
       ADDR_IRQ_MASK: read_data[IRQ_W-1:0] = irq_mask_reg;
       ADDR_ERR_COUNT: read_data = err_count_reg;
       ADDR_ERR_INFO: begin
-        read_data[HN_ERR_W-1:0] = log_code;
-        read_data[INFO_NODE_LSB+:HN_NODE_W] = log_node;
-        read_data[INFO_ID_LSB+:8] = log_id;
+        read_data[HN_ERR_W-1:0] = log_code & {HN_ERR_W{log_valid_reg}};
+        read_data[INFO_NODE_LSB+:HN_NODE_W] = log_node & {HN_NODE_W{log_valid_reg}};
+        read_data[INFO_ID_LSB+:8] = log_id & {8{log_valid_reg}};
         read_data[VALID_BIT] = log_valid_reg;
       end
       ADDR_ERR_ADDR_LO:
       read_data = {
-        log_laddr[LO_LADDR_W-1:0], {HN_SLICE_W{1'b0}}, {HN_OFFSET_W{1'b0}}
+        log_laddr[LO_LADDR_W-1:0] & {LO_LADDR_W{log_valid_reg}},
+        {HN_SLICE_W{1'b0}},
+        {HN_OFFSET_W{1'b0}}
       };
       ADDR_ERR_ADDR_HI: begin
-        read_data[HI_ADDR_W-1:0] = log_laddr[HN_LADDR_W-1:LO_LADDR_W];
+        read_data[HI_ADDR_W-1:0] = log_laddr[HN_LADDR_W-1:LO_LADDR_W] & {HI_ADDR_W{log_valid_reg}};
       end
       ADDR_ECC_CORR: read_data = ecc_corr_reg;
       default: read_ok = 1'b0;

@@ -72,10 +72,11 @@ module atc_hn_regs_chk #(
         writable = 1'b1;
       end
       12'h01C:
-      expect_data = {log_valid, 7'd0, log_rec[46:39], 3'd0, log_rec[51:47], 4'd0, log_rec[55:52]};
-      12'h020: expect_data = {log_rec[22:0], 9'd0};
+      expect_data = log_valid ?
+          {1'b1, 7'd0, log_rec[46:39], 3'd0, log_rec[51:47], 4'd0, log_rec[55:52]} : 32'd0;
+      12'h020: expect_data = log_valid ? {log_rec[22:0], 9'd0} : 32'd0;
       12'h024: begin
-        expect_data = {16'd0, log_rec[38:23]};
+        expect_data = log_valid ? {16'd0, log_rec[38:23]} : 32'd0;
         writable = 1'b1;
       end
       12'h040: begin

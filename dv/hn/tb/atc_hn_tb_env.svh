@@ -99,9 +99,12 @@ class atc_hn_env;
     logging = 1;
   endfunction
 
+  // The event simulator goes on after $error, so a broken design could
+  // otherwise repeat its errors until the cycle limit
   function void error(string message);
     errors++;
     $error("[cycle %0d] %s", cycle, message);
+    if (errors >= 20) $fatal(1, "stopped after %0d errors", errors);
   endfunction
 
   function void note(string message);
@@ -544,6 +547,16 @@ class atc_hn_env;
     reg_read(REG_STATUS, status);
     if (!status[STATUS_READY] || !status[STATUS_IDLE])
       error($sformatf("STATUS %h at the end, expected READY and IDLE", status));
+
+    // Tests that log errors clear the log, and nothing else may log one
+    reg_read(REG_ERR_COUNT, status);
+    if (status != 0) error($sformatf("ERR_COUNT %0d at the end, expected 0", status));
+    reg_read(REG_ERR_INFO, status);
+    if (status != 0) error($sformatf("ERR_INFO %h at the end, expected 0", status));
+    reg_read(REG_IRQ_STATUS, status);
+    if (status != 0) error($sformatf("IRQ_STATUS %h at the end, expected 0", status));
+    reg_read(REG_ECC_CORR, status);
+    if (status != 0) error($sformatf("ECC_CORR %0d at the end, expected 0", status));
     model.final_check();
     $display("%0d requests, %0d snoops (%0d back-invalidations), %0d completions, %0d loads checked, %0d slice reads, %0d slice writes",
              req_count, snp_count, bib_snp_count, cmp_count, load_count, mem.read_count,

@@ -821,6 +821,12 @@ package atc_hn_tb_tests_pkg;
       request(3, REQ_READ_SHARED, x, t);
       expect_step("ReadShared after refused requests", t, SNP_NONE, 0, CMP_COMPDATA, GRANT_E, 1, 0);
       env.expect_reg(REG_ERR_COUNT, '1, 0, "ERR_COUNT after good traffic");
+
+      // Counter writes clear
+      env.reg_write(REG_ECC_CORR, 32'h1234_5678);
+      env.expect_reg(REG_ECC_CORR, '1, 0, "ECC_CORR after a write");
+      env.reg_write(REG_ERR_COUNT, 32'h1234_5678);
+      env.expect_reg(REG_ERR_COUNT, '1, 0, "ERR_COUNT after a write");
     endtask
 
     task test_slice_errors();

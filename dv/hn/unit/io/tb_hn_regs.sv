@@ -192,8 +192,9 @@ module tb_hn_regs #(
     expect_read(REG_ERR_INFO, {1'b1, 7'd0, first[46:39], 3'd0, first[51:47], 4'd0, first[55:52]},
                 "ERR_INFO keeps the first error");
     expect_write(REG_ERR_ADDR_HI, 32'h8000_0000, 1'b0, "log clear");
-    expect_read(REG_ERR_INFO, {1'b0, 7'd0, first[46:39], 3'd0, first[51:47], 4'd0, first[55:52]},
-                "ERR_INFO after the clear");
+    expect_read(REG_ERR_INFO, 32'd0, "ERR_INFO after the clear");
+    expect_read(REG_ERR_ADDR_LO, 32'd0, "ERR_ADDR_LO after the clear");
+    expect_read(REG_ERR_ADDR_HI, 32'd0, "ERR_ADDR_HI after the clear");
     pulse_errors(5'b10100);
     first = err_recs[2];
     expect_read(REG_ERR_INFO, {1'b1, 7'd0, first[46:39], 3'd0, first[51:47], 4'd0, first[55:52]},
