@@ -44,10 +44,47 @@ Module              Owns
                     ``s_srsp`` checks, snoop data into the data buffer
 ``atc_hn_memif``    per-slot AR and AW requests issued by the slice's room,
                     ``m_axi``, R data into the data buffer
-``atc_hn_cmp``      ``m_cmp`` with its line from the data buffer, ``s_ack``
+``atc_hn_cmp``      ``m_cmp`` with its line from the data buffer, hold stage,
+                    ``s_ack``
 ``atc_hn_dbuf``     80 lines with byte strobes, three write and two read ports
 ``atc_hn_regs``     APB4 registers, error log, ``irq``
 ==================  ==============================================================
+
+Pipeline timing
+---------------
+
+The table follows one ReadShared that needs no snoop through an idle home
+node, with every ready and room bit high. Cycle 0 is the ``s_req``
+handshake.
+
+=======  =================================================================
+Cycle    Work
+=======  =================================================================
+0        Request taken. With the holding buffer empty and an entry free,
+         it is allocated in the same cycle, its line written into the data
+         buffer slot and its entry linked as the head of its line
+Issue    The tracker offers the head on ``iss_*`` and the pipeline takes
+         it (cycle 1)
+S1       Filter and NRU RAM read address is the set (cycle 2)
+S2       Rows out, merged with the rows S3 wrote in the last cycle, 16
+         words corrected, tags compared. ``busy_set`` to the tracker and
+         ``bq_laddr`` to the BIB (cycle 3)
+S3       Decision table, victim, outcome, filter and NRU rows written,
+         snoop request, ``s3_*`` result and plan to the tracker (cycle 4)
+5        The entry asks for its read on ``ar_*`` and the memory manager
+         takes it
+6        ``m_axi_arvalid`` high, AR handshake
+R        R handshake, line written into the data buffer, ``rd_done``
+R+1      The entry offers its completion and the completion unit reads
+         the line
+R+2      ``m_cmp_valid`` with the line, ``m_cmp`` handshake
+=======  =================================================================
+
+The 8-cycle latency figure of the specification is therefore spent as 6
+cycles from the request handshake to the AR handshake and 2 from the R
+handshake to the ``m_cmp`` handshake. Every extra cycle in the holding
+buffer, at the issue arbiter, behind another slot at the memory manager or
+behind another completion adds to it one for one.
 
 Unit boundaries
 ---------------
@@ -65,15 +102,17 @@ cycle takes. On ``alloc_valid && alloc_ready`` the entry is written with
 ``alloc_op``, ``alloc_src``, ``alloc_txn``, ``alloc_laddr`` and ``alloc_cls``,
 and the intake writes the request's line into data buffer slot ``alloc_idx``
 through its own port in the same cycle. ``alloc_err`` marks a request for
-another slice or a caching-only opcode from a non-caching node: its entry is
-never linked nor issued, and only completes with the error bit. The tracker
-gives ``free_count`` (registered) for the room bits.
+another slice, the undefined opcode or a caching-only opcode from a
+non-caching node: its entry is never linked nor issued, and only completes
+with the error bit. The tracker gives ``free_count`` (registered) for the
+room bits.
 
 Tracker and filter pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``iss_*`` carries one head a cycle into S1. The tracker marks the entry in
-flight at the handshake and expects exactly one S3 result for it.
+``iss_*`` carries one head a cycle into S1. ``iss_ready`` is low only until
+the init sweep has finished. The tracker marks the entry in flight at the
+handshake and expects exactly one S3 result for it, three cycles later.
 
 In S2 the pipeline drives ``busy_set`` and the tracker answers ``busy_ways``
 from registered state: the ways held by active entries of that set. The
@@ -81,19 +120,17 @@ pipeline adds the way that S3 makes busy in the same cycle.
 
 ``s3_valid`` with ``s3_idx`` gives the result, ``s3_out``:
 
-* ``OUT_ACTIVE`` with ``s3_plan`` (fields in ``atc_hn_defs.vh``). A plan with
-  ``PLAN_SNP`` set means the pipeline has sent this entry's snoop in the same
-  cycle. ``PLAN_WAY_VALID`` and ``PLAN_WAY`` name the filter way the entry
-  holds busy until it retires.
-* ``OUT_PARK_BIB`` with ``s3_bib_idx``: wait for that BIB entry's free.
-* ``OUT_PARK_SET``: every way of the set is busy. Wait for the retire of an
-  entry that holds a way of the same set.
-* ``OUT_PARK_FULL``: the BIB is full. Wait for any BIB free.
+* ``OUT_ACTIVE`` with ``s3_plan``. A plan with ``PLAN_SNP`` set means the
+  pipeline has sent this entry's snoop in the same cycle.
+* ``OUT_PARK_BIB`` with ``s3_bib_idx``: the line is in the BIB. Wait for that
+  entry's free.
+* ``OUT_PARK_SET``: an allocation found every way of the set busy. Wait for
+  the retire of an entry that holds a way of the same set.
+* ``OUT_PARK_FULL``: an allocation must evict a held line and the BIB is
+  full. Wait for any BIB free.
 
-If a tracker retire or a BIB free happened between the issue handshake and
-the S3 result, in either of those cycles included, a park result makes the
-entry ready to issue again at once instead of parking it, so that no wake-up
-is lost while the lookup was in flight.
+The outcomes are checked in this order, so a line in the BIB parks whatever
+its opcode.
 
 Filter pipeline and BIB
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -103,23 +140,23 @@ In S2 the pipeline drives ``bq_laddr`` and the BIB answers ``bq_hit`` and
 low ``bib_alloc_idx`` is the free entry an allocation takes. ``bib_alloc_valid``
 in S3 writes ``bib_alloc_laddr`` and ``bib_alloc_cls`` into it, valid from the
 next cycle, and in the same cycle the pipeline sends the entry's
-SnpInvalidate with ID ``64 + bib_alloc_idx``. Because that entry is not valid
-yet for the lookup behind it, S3 also compares its line with the previous
-S3's victim line. ``bib_full`` counts an allocation of the previous cycle, so
-two allocations in consecutive cycles never take one entry.
-
-The BIB reports one free a cycle. An entry that has finished stays valid,
-matching lookups and counting as taken, until its free is reported, so that
-no parked request misses the wake-up when two entries finish together.
+SnpInvalidate with ID ``64 + bib_alloc_idx`` to every node of the victim's
+presence vector. Because that entry is not valid yet for the lookup behind
+it, S3 also compares its line with the previous S3's victim line. This
+compare applies to every opcode, not only to allocations. ``bib_full``
+counts an allocation of the previous cycle, so two allocations in
+consecutive cycles never take one entry.
 
 Snoops
 ~~~~~~
 
 ``snp_req_valid`` is an event from S3 with the ID, opcode, targets (never
 empty), line and ``snp_req_unique``, which says the filter had the line
-unique so that one dirty response is allowed. The snoop unit takes one a
-cycle. When the last expected response of an ID is in, it raises
-``snp_done_valid`` with ``snp_done_id`` and whether any response carried data
+unique so that one dirty response is allowed. An allocation is a miss, which
+never snoops for its requester, so S3 sends at most one snoop a cycle: the
+BIB's SnpInvalidate or the entry's own. The snoop unit takes one a cycle.
+When the last expected response of an ID is in, it raises ``snp_done_valid``
+with ``snp_done_id`` and whether any response carried data that was kept
 (``snp_done_data``) or dirty data (``snp_done_dirty``), at most one a cycle.
 Response data is written into the data buffer slot of the ID before
 ``snp_done_valid``.
@@ -128,39 +165,73 @@ Slice accesses
 ~~~~~~~~~~~~~~
 
 The tracker asks for reads (``ar_*``, tracker slots) and writes (``aw_*``),
-the BIB for writes (``bib_aw_*``). The memory manager takes a request into its
-per-slot table and presents it on ``m_axi`` when the class has room at the
-slice. It reads the write's line and strobes from the data buffer.
-``rd_done_*`` is the R handshake of a slot, with the line written into the
-data buffer in the same cycle, and ``wr_done_*`` is the B handshake. Both are
-broadcast with the 7-bit slot and an error flag for SLVERR or DECERR.
+the BIB for writes (``bib_aw_*``). The memory manager takes every request at
+once into its per-slot table. It reads the write's line and strobes from the
+data buffer. ``rd_done_*`` is the R handshake of a slot, with the line
+written into the data buffer in the same cycle, and ``wr_done_*`` is the B
+handshake. Both are broadcast with the 7-bit slot and an error flag for
+SLVERR or DECERR.
 
 Completions
 ~~~~~~~~~~~
 
-The tracker offers one completion at a time on ``cmp_*``. The handshake is
-the send as far as the tracker is concerned, and the completion unit reads the
-line from the data buffer and keeps ``m_cmp`` busy back to back. An ``s_ack``
-handshake gives ``ack_valid`` and ``ack_idx``. The tracker checks that the
-entry expects it.
+The tracker offers one completion at a time on ``cmp_*``. At the handshake
+the completion unit reads the line from the data buffer, and it reports
+``cmp_left_valid`` with the entry when the completion leaves on ``m_cmp``.
+An ``s_ack`` handshake gives ``ack_valid`` and ``ack_idx``, and the tracker
+checks that the entry expects it.
 
-Data buffer
+Tracker
+-------
+
+Entry state
 ~~~~~~~~~~~
 
-Writes take effect in the next cycle and reads are registered (address in
-one cycle, data in the next). The intake port writes every allocated slot,
-with strobes chosen by opcode: the request's strobes for a WriteUnique, all
-ones for a WriteBack and none for every other request, so that a read never
-keeps the strobes of the slot's previous occupant. The snoop and memory ports merge: they write the bytes
-whose strobe is clear, every byte in BIB slots, and then set every strobe.
-A WriteUnique's snoop data therefore lands under the inverse of its strobes.
+Each entry holds the request fields (opcode, source node, transaction ID,
+line, class), the error mark from the intake, its queue link (``has_next``
+and the next entry's index), and whether it is the head of its line. Its
+lookup state is one of waiting to issue, in flight in the pipeline, parked
+(with the reason and, for ``OUT_PARK_BIB``, the BIB entry) or active. An
+active entry holds its plan and these progress flags:
 
-Tracker entry
--------------
+==============  ==============================================================
+Flag            Set while
+==============  ==============================================================
+``snp_pend``    the entry's snoop has responses outstanding
+``snp_dirty``   a response carried dirty data (kept until retire)
+``rd_need``     a slice read is due and not yet handed to the memory manager
+``rd_out``      the slice read is in flight
+``rd_err``      the slice read came back with an error
+``wr_need``     a slice write is due and not yet handed over
+``wr_out``      the slice write is in flight
+``wr_err``      the B came back with an error
+``cmp_sent``    the completion was handed to the completion unit
+``cmp_out``     the completion is in the completion unit, not yet on
+                ``m_cmp``
+``ack_need``    CompAck is expected
+==============  ==============================================================
 
-An entry is free, or valid with its request fields, its queue links, its
-state (waiting to issue, in flight, parked with a reason, active) and, when
-active, its plan with progress flags.
+Round-robin channels
+~~~~~~~~~~~~~~~~~~~~
+
+Four requests leave the entries through round-robin channels of their own:
+AR, AW, completion and retire. Each picks the lowest requesting entry at or
+above its pointer, else the lowest of all, and moves the pointer past the
+entry it served. A grant offered and not taken is held on the same entry
+until it is taken, so the fields on ``ar_*``, ``aw_*`` and ``cmp_*`` stay
+stable as a handshake requires. The retire channel is always taken, so at
+most one entry retires a cycle and a ready entry waits less than one round.
+
+Issue arbiter
+~~~~~~~~~~~~~
+
+An entry may issue when it is valid, not refused, the head of its line and
+waiting. The arbiter serves classes round-robin, starting after the class it
+issued last, and within the chosen class it picks the oldest entry. Age is
+kept in a matrix with one flop for every pair of entries: bit ``j`` of row
+``i`` is set when entry ``j`` was allocated before entry ``i``, and an
+allocation clears the pair's view of the new entry. A head offered and not
+taken is held until the pipeline takes it.
 
 Line queues
 ~~~~~~~~~~~
@@ -172,9 +243,216 @@ entry is the head. A retiring head makes its successor the head. Because the
 link points forward from an entry that lives at least as long as the link
 is needed, a reused index is never mistaken for the entry it replaced.
 
+Plans
+~~~~~
+
+S3 takes the plan fields from the decision table. The tracker executes them
+as follows.
+
+====================  ========================================================
+Field                 Execution
+====================  ========================================================
+``PLAN_SNP``          ``snp_pend`` is set, and the completion, the read of
+                      ``RD_NODATA`` and the writes of ``WR_SNOOP`` and
+                      ``WR_DIRTY`` wait for the snoop's done
+``PLAN_RD``           ``RD_NOW`` asks for the read at once. ``RD_NODATA``
+                      asks for it after the done, and only when no response
+                      carried data
+``PLAN_WR``           ``WR_NOW`` asks for the write at once. ``WR_SNOOP``
+                      asks for it after the done. ``WR_DIRTY`` asks for it
+                      after the done, and only when a response carried dirty
+                      data
+``PLAN_CMP_OP``       Comp or CompData
+``PLAN_GRANT``        state granted in the completion
+``PLAN_M_IF_DIRTY``   grant M instead when ``snp_dirty`` is set
+``PLAN_CMP_AFTER_B``  the completion waits for the write's B, and a write
+                      error sets its error bit
+``PLAN_ACK``          CompAck is expected after the completion
+``PLAN_WAY_VALID``    the entry holds ``PLAN_WAY`` of its set busy until it
+                      retires
+====================  ========================================================
+
+The decision table sets ``RD_NODATA``, ``WR_DIRTY`` and ``PLAN_M_IF_DIRTY``
+only together with a snoop. A WriteUnique whose line has no other holder gets
+no snoop and ``WR_NOW``, and one with holders gets ``WR_SNOOP``. Should a plan
+still carry ``RD_NODATA`` or ``WR_SNOOP`` without ``PLAN_SNP``, the tracker
+asks for the access at once. ``PLAN_WAY_VALID`` is set for every opcode
+whenever the line keeps or takes a way after S3, that is on a hit that leaves
+the entry valid and on every allocation. A transaction that removes the line
+from the filter (a WriteUnique, the owner's WriteBack or Evict) holds no way.
+
+The completion is offered once the snoop is done and the read is in, and,
+with ``PLAN_CMP_AFTER_B``, once the write's B is in. Its fields follow these
+rules, first match first:
+
+* A refused request gets the error bit and state I, as CompData for the read
+  opcodes and as Comp otherwise.
+* A slice read error gives CompData with state I and the error bit.
+* Otherwise the plan's opcode and grant apply, with M for ``PLAN_M_IF_DIRTY``
+  and dirty data, and the error bit from a write error under
+  ``PLAN_CMP_AFTER_B``.
+
+A completion with the error bit expects no CompAck. For example, a ReadShared
+that finds the line unique at another node gets ``PLAN_SNP``, SnpShared,
+``RD_NODATA``, ``WR_DIRTY``, CompData S and ``PLAN_ACK``. If the owner
+returns dirty data, the entry writes it to the slice and completes with that
+line from the data buffer without waiting for the B. If the owner returns
+nothing, the entry reads the slice first.
+
+Parks and wake-ups
+~~~~~~~~~~~~~~~~~~
+
+A parked entry is made ready to issue again by the event its reason names:
+
+* ``OUT_PARK_BIB``: the free of its BIB entry.
+* ``OUT_PARK_SET``: the retire of an active entry with ``PLAN_WAY_VALID``
+  in the same set.
+* ``OUT_PARK_FULL``: any BIB free.
+
+The wake-up events are single cycles, and one could fall while the entry's
+lookup is still in the pipeline. The tracker therefore notes every retire
+and every BIB free from the issue cycle to the S3 result, both included. If
+any came, a park result makes the entry ready to issue again at once instead
+of parking it. It does not matter whether the event would have woken this
+entry, because a lookup repeated in vain only costs a pipeline slot.
+
 Retire
 ~~~~~~
 
-An entry retires when its snoop responses, every slice access it made, its
-completion and its CompAck (if expected) are in. At most one entry retires a
-cycle. A completion with the error bit expects no CompAck.
+An entry retires when its snoop responses and every slice access it made are
+in, its completion has left on ``m_cmp`` and its CompAck (if expected) has
+arrived. A refused entry waits only for its completion. The completion
+counts as sent when it leaves on ``m_cmp``, not at the handshake with the
+completion unit. The next request of the line is issued only after the
+retire, so it never overtakes a line still on its way to a node, and the
+home ID is not reused while a completion that carries it waits at
+``m_cmp``.
+
+BIB
+---
+
+A BIB entry holds a filter entry that S3 evicted, from the cycle after the
+allocation until its SnpInvalidate has every response and, when one carried
+dirty data, the slice has acknowledged the write of that data. Its state
+moves from waiting for the snoop to the write offer, to waiting for the B,
+to done. A clean line in a response needs no write, because the slice
+already has it. A write error is logged by the memory manager, and the entry
+is freed as on a good B.
+
+The write offer on ``bib_aw_*`` and the free are each chosen round-robin. An
+offer that is not taken stays on its entry until it is taken. The BIB reports
+one free a cycle. An entry that has finished stays valid, matching lookups
+and counting as taken, until its free is reported, so that no parked request
+misses the wake-up when two entries finish together.
+
+Filter pipeline
+---------------
+
+After reset an init sweep writes every filter and NRU row invalid, one set a
+cycle, and no lookup is taken until it ends. A filter way holds valid,
+unique, the 16-bit presence vector and the tag in the low bits of one 64-bit
+word with its own SECDED code. S2 corrects each word. A corrected row is
+written back in S3 and counted (``ECC_CORR``), and an uncorrectable word
+reads as an invalid way, is logged as ``ERR_FILTER_UNCORR`` with the set and
+the lowest bad way, and is cleared by the write-back of the row.
+
+S3 writes its rows into registers as well as into the RAMs, and those
+replace the RAM rows of a lookup one or two behind on the same set, so
+back-to-back lookups see each other. For the lookup right behind, S3 patches
+only the way that the lookup ahead changed, because the rest was written
+back as corrected.
+
+The victim of an allocation is the lowest invalid way, else the lowest valid
+way that is neither busy nor marked in the NRU row, else the lowest way that
+is not busy. An invalid way is taken even when busy, because no transaction
+can hold a line in it. A victim with presence bits goes to the BIB. The NRU
+bit of a way is set when a ReadShared, ReadUnique or Upgrade hits or
+allocates it, and when that sets all 16 bits, only that way's bit is kept.
+
+Snoop unit
+----------
+
+Snoop requests from S3 land in a per-ID table, which holds the opcode, line,
+targets, the unique flag and the mask of responses still expected. Their IDs
+wait in an 80-deep FIFO for ``m_snp``, one message a cycle. A request that
+finds the FIFO empty and the output free goes out in the next cycle.
+
+``s_srsp_ready`` is high from the end of the init sweep. A response is
+registered on entry and checked against the mask of its ID:
+
+==========================  ==================================================
+Check                       Action
+==========================  ==================================================
+ID past slot 79, or its     ``ERR_SRSP_UNEXPECTED``. The response is dropped
+node not in the mask        and the mask is left alone
+Dirty data for a snoop      ``ERR_SRSP_DIRTY_SHARED``. The response counts and
+that was not unique         its line is discarded
+A second dirty response     ``ERR_SRSP_DIRTY_TWICE``. The response counts and
+                            its line is discarded
+==========================  ==================================================
+
+A response that counts clears its node's bit. Clean data after a dirty line
+of the same snoop is not written, so the dirty line survives in a BIB slot,
+which takes every byte. When the mask empties, the done is registered and
+raised in the next cycle, together with the data and dirty flags.
+
+Memory manager
+--------------
+
+The manager keeps a table per slot: line, class, a read waiting or out (tracker
+slots only) and a write waiting or out (all 80 slots). Requests are always
+taken, because a slot has at most one read and one write. Each cycle one AR
+and one AW are chosen round-robin among the waiting slots whose class has
+its room bit set (``m_axi_arroom``, ``m_axi_awroom``), so a class without
+room never holds up another. A request that finds nothing waiting and its
+output free goes out in the next cycle. When a tracker write and a BIB write
+both arrive that way in one cycle, they take turns.
+
+Every access is one 64-byte beat (length 0, size 6, INCR, cache 0b0011) with
+the class on the user bits and ``{0, slot}`` as ID. W follows AW order
+through a queue of four slots. The line and strobes are read from the data
+buffer when the AW is chosen, not when it is accepted, so the slice may take
+AW and W in either order, and a write is chosen only while the queue has
+room. The W output has a hold stage like the completion unit's. R data goes
+straight into the data buffer. Read and write errors wait in a queue of four
+for the one error port. It only fills if both fail in more than three cycles
+running, and an error that finds it full is not logged.
+
+Completion unit
+---------------
+
+A completion taken from the tracker reads its line from the data buffer in
+the same cycle and is presented on ``m_cmp`` in the next, with the line
+straight from the buffer's read register. When ``m_cmp`` stalls while a new
+completion is taken, the stalled one and its line are copied into a hold
+stage first, so the buffer register can take the next read. A new completion
+is taken only while the hold stage is empty. This keeps one completion a
+cycle without ever dropping one. CompAck is passed on registered.
+
+Data buffer
+-----------
+
+The buffer holds one line with byte strobes per slot in flops, because the
+RAM macros have no byte enables. Writes take effect in the next cycle and
+reads are registered (address in one cycle, data in the next), with the old
+contents on a write to the same slot. The intake port writes every allocated
+slot, with strobes chosen by opcode: the request's strobes for a WriteUnique,
+all ones for a WriteBack and none for every other request, so that a read
+never keeps the strobes of the slot's previous occupant. The snoop and
+memory ports merge: they write the bytes whose strobe is clear, every byte in
+BIB slots, and then set every strobe. A WriteUnique's snoop data therefore
+lands under the inverse of its strobes. When the snoop and memory ports write
+one slot in the same cycle, the snoop line wins, because it is the copy a
+cache held.
+
+Registers
+---------
+
+As in the slice, every APB access is decoded in its setup phase and the read
+data and PSLVERR are registered, so the access phase completes without wait
+states. Five units report errors: intake, tracker (CompAck), snoop unit,
+memory manager and filter pipeline, in that order. Every error of a cycle is
+counted in ``ERR_COUNT``, and the first by that order is logged while the log
+is empty. An event in the cycle of a clearing write still counts, stays set
+or is logged. ``STATUS.IDLE`` is the AND of the idle outputs of the tracker,
+BIB, snoop unit and memory manager.
