@@ -846,3 +846,321 @@ middle of PDP traffic. The rule that takes the matching slot written last
 cannot be told apart at the ports either: a reuse invalidates its slot
 before the access writes a new one, so no two valid slots of one history
 ever hold the same partial tag.
+
+Home node
+---------
+
+The home node has its own testbench, ``tb_hn``, built around one ``atc_hn``
+with a memory model in place of the slice. Expected values come from the
+reference model, the requester models and the checkers, none of which reads
+state inside the RTL apart from the bound checkers.
+
+Testbench
+~~~~~~~~~
+
+As in the slice's testbench, all pins go through one interface
+(``atc_hn_if``) and one clock loop drives after the falling edge and samples
+just before the rising one. Handshakes of a cycle are passed to the model in
+port order, then to the testbench's own state.
+
+=====================  ======================================================
+Component              What it does
+=====================  ======================================================
+Caching requester      Nodes 0 to 15. A MESI cache of a set number of lines
+                       (``capacity``), a fill buffer where a granted line
+                       waits for a way, and a write-back buffer
+                       (``wb_depth``, two by default) for WriteBack and
+                       Evict. Clean lines are mostly dropped silently, and
+                       a dirty victim is written back. Snoops are answered
+                       after a random delay in a set range, from wherever the
+                       line is at that time (cache, fill buffer or
+                       write-back buffer). CompAck is sent as soon as the
+                       completion arrives. Every completion is checked
+                       against its request, and the data of every read
+                       against the latest store.
+Non-caching requester  Nodes 16 to 31. ReadOnce, and WriteUnique with
+                       random strobes. A ReadOnce may return any
+                       value the line had since its request.
+Interconnect           Presents one request at a time, taken round-robin
+                       from the nodes' queues and held until its handshake.
+                       A node can be held back (``hold_node``) so that its
+                       request arrives after others. Snoop responses are
+                       returned in random order, ``m_snp_ready`` and
+                       ``m_cmp_ready`` are random at a set percentage, and
+                       CompAcks are returned in order. It checks that
+                       every completion of a line comes in arrival order,
+                       never while a CompAck of that line is owed, and
+                       never while the transaction's snoop responses are
+                       still owed.
+Memory                 An AXI4 slave in place of the slice. Reads and
+                       writes are answered out of order after 20 to 200
+                       cycles. AR, AW and W each stall 20 % of the cycles.
+                       A read or write error can be set per line, and a
+                       failed write leaves the line as it was. The
+                       performance tests use a fixed latency and no stalls.
+APB driver             Register reads and writes, polls of STATUS.
+Watchdog               Ends a test that stops making progress.
+=====================  ======================================================
+
+Each test starts with a reset and waits for the init sweep. A test's name
+may carry a variant after a dot, and ``@N`` in ``dv/hn/tests/list.txt``
+selects the ``SET_W`` build. Most tests run at ``SET_W`` 2, so that sets fill
+quickly, and the full-size variants at 10.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``atc_hn_ref_pkg`` follows every transaction from its handshake to its retire,
+every BIB entry from its snoop to its free, and every slice access from AW
+or AR to B or R. For each line it keeps the filter entry, the state each
+caching node may hold the line in, and the latest value and the slice's copy
+byte by byte where they are known. In exact mode, set before the first
+request, it also keeps the filter rows and predicts every lookup: the
+decision table, the way, the victim (lowest invalid way, else lowest
+NRU-clear way that is not busy, else lowest way that is not busy) and the
+NRU update. Exact mode needs one request at a time, so that lookups happen
+in a known order. In the other tests the model checks only the global rules:
+
+* Every node that may hold a line is among the targets of a snoop of it.
+* A snoop response fits what the node may hold, and a completion's opcode,
+  state and error bit follow the specification.
+* A completion comes after all its snoop responses, after its data and, where
+  required, after the slice's B, and the transactions of a line complete in
+  arrival order with none while a BIB entry holds the line.
+* A dataless completion is never given to a node that no longer holds the
+  line, and no grant leaves another node with a copy it may not keep.
+* Every slice read and write is one that the transaction's plan needs, in
+  its class, at its time, with the right strobes and data. Read data equals
+  the memory image.
+* Every read returns the latest value, and a ReadOnce a value the line held
+  since its request.
+* At the end nothing is outstanding and no set holds more than 16 lines.
+
+Responses and CompAcks that the home node must drop can be announced to the
+model (``expect_dropped``). The model has a self-test of its own,
+``test_hn_ref``.
+
+Checkers
+~~~~~~~~
+
+One checker is bound into each unit, and ``atc_hn_ports_chk`` into the top.
+Each is listed in ``dv/hn/checkers.f`` and runs in every test and in the unit
+benches that hold its unit.
+
+======================  =====================================================
+Checker                 What it checks
+======================  =====================================================
+``atc_hn_intake_chk``   Holding buffer depth and READY, the room promise,
+                        allocation in arrival order (in the handshake cycle
+                        when nothing waits), the request checks, the line
+                        written at allocation, the error log
+``atc_hn_tracker_chk``  Handshakes held until taken, allocation, exactly one
+                        S3 result per issue, only the oldest entry of a line
+                        issued, line queues, one state at a time, retire only
+                        with nothing outstanding and within one round,
+                        completions only for valid entries
+``atc_hn_pipe_chk``     Init sweep length, issue to S3 in three cycles, no
+                        refused request in the pipeline, forwarding, filter
+                        invariants against its own copy of the rows, victim
+                        choice, BIB parks including the last victim, one
+                        snoop a cycle and never to nobody, the plan way, ECC
+                        events
+``atc_hn_bib_chk``      Allocation, line match, events only for entries that
+                        wait for them, the write handshake and the free
+``atc_hn_snoop_chk``    Request contract, ``m_snp`` order and handshake, a
+                        model of the response masks that predicts every done,
+                        error and line written
+``atc_hn_memif_chk``    Request contract, AXI4 handshakes and fields, room
+                        gating, no class held up by one without room, W
+                        order and lines, responses, the error log
+``atc_hn_cmp_chk``      Completions sent in order with the line read for
+                        them, one a cycle without backpressure, hold stage
+                        occupancy, ``m_cmp`` handshake rules, CompAck
+``atc_hn_dbuf_chk``     Port rules and a shadow copy of every slot that
+                        predicts every read
+``atc_hn_regs_chk``     APB4 rules and a register model that predicts every
+                        read, refusal and ``irq``
+``atc_hn_ports_chk``    Valid held with stable fields until ready on every
+                        port, message fields, room bits all equal, the room
+                        promise, reset and the readies after the init sweep,
+                        requests open per node and transaction ID, CompAcks
+                        owed per home ID
+======================  =====================================================
+
+Tests
+~~~~~
+
+CI runs the tests of ``dv/hn/tests/list.txt`` through ``make test-hn`` (part
+of ``make test``) in Verilator and in the event simulator. Exact mode is
+marked in the table.
+
+============================  ================================================
+Test                          What it checks
+============================  ================================================
+hn_smoke                      Exact mode. ID and CONFIG, then one line
+                              through a miss, a shared read, an Upgrade, a
+                              ReadOnce of an M line, a WriteUnique, a
+                              WriteBack and an Evict, each step checked for
+                              its snoop, slice access and completion
+hn_smoke.full_size            The same at ``SET_W`` 10
+hn_decision_table             Exact mode. Every reachable cell of the
+                              decision table, from caching and non-caching
+                              nodes and with stale presence bits, then every
+                              line read once more to see that no state leaked
+hn_wb_race.snp_shared         Exact mode. A WriteBack held at the
+                              interconnect while a ReadShared snoops its line
+                              arrives after the snoop and gets a plain Comp
+hn_wb_race.snp_invalidate     As above behind a ReadUnique, after the owner
+                              changed again, and after a WriteUnique removed
+                              the filter entry
+hn_wb_race.snp_once           As above behind a ReadOnce, after which the
+                              WriteBack still writes the slice
+hn_evict_race                 Exact mode. A held Evict arrives after a
+                              ReadUnique, a ReadShared or a WriteUnique took
+                              its line
+hn_upgrade_lost               Exact mode. A held Upgrade whose S copy was
+                              invalidated by another Upgrade or a
+                              WriteUnique gets CompData, with and without
+                              other sharers
+hn_backinv_wb_pending         A back-invalidation meets a WriteBack of the
+                              same line that is still owed, with snoop
+                              answers at once and after 150 cycles. The
+                              slice must end with the latest data
+hn_set_b2b                    Sixteen requests to distinct lines of one set
+                              back to back: allocations, SnpShared to each
+                              line's single owner, then evictions with
+                              WriteUniques mixed in
+hn_line_order                 Six requests to one line from different nodes
+                              and classes released together, and a
+                              WriteBack followed by a ReadShared of the same
+                              line from one node in two classes
+hn_held_snoop                 Sharers that answer after 400 cycles: neither
+                              the Upgrade's Comp nor the WriteUnique's slice
+                              write and Comp may come before the response
+hn_victim_b2b                 A request for the NRU victim line zero to
+                              three cycles after the allocation that evicts
+                              it is accepted, and the back-invalidation of
+                              way 0
+hn_compack_wb_buffer          Random traffic with two-line caches and a
+                              one-entry write-back buffer used only to make
+                              room for fills, snoop delays up to 40 cycles,
+                              so fills wait and snoops find lines in the fill
+                              and write-back buffers
+hn_random.few_lines           Random traffic of 16 caching and 6 non-caching
+                              nodes over 96 lines in three classes a node,
+                              ``m_snp`` and ``m_cmp`` ready 70 % of the time
+hn_random.noncaching          As above with 8 caching and 16 non-caching
+                              nodes
+hn_random.full_size           ``SET_W`` 10, 4096 lines, 64-line caches,
+                              150 requests a node
+hn_errors_request             Exact mode. A wrong slice, caching-only opcodes
+                              from a non-caching node and the undefined
+                              opcode: error completion, ERR_INFO, ERR_ADDR,
+                              ERR_COUNT, ``irq`` through IRQ_MASK, the line
+                              untouched afterwards
+hn_slice_errors               Exact mode. Slice read errors give CompData I
+                              with the error bit and no CompAck, write errors
+                              a Comp with the error bit for WriteUnique and
+                              WriteBack, both logged with the slot, other
+                              lines unaffected
+hn_perf_latency               Exact mode. ReadShared without a snoop on 16
+                              lines, as a miss and as a shared hit: request
+                              to AR plus R to ``m_cmp`` must be at most 8
+                              cycles
+hn_perf_cmp                   ReadOnce of new lines and ReadShared of shared
+                              lines: CompData in at least 95 % of 20,000
+                              cycles, and no snoop in that window
+hn_perf_alloc                 The filter full of clean lines, snoops
+                              answered after 10 cycles: at least 10,000
+                              allocations in 20,000 cycles, each with a
+                              back-invalidation
+============================  ================================================
+
+The performance tests print their figure on a line that starts with
+``FIGURE``. ``hn_victim_b2b`` and ``hn_perf_alloc`` need the ``SET_W`` 2
+build.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+Eight benches in ``dv/hn/unit`` drive units alone against a reference kept
+in the bench, and every bench but ``tb_hn_decide`` also builds its units'
+bound checkers. Each ends with a line that
+starts with ``PASS`` and carries the command that builds and runs it on its
+first line. No make target runs them, and CI does not.
+
+=====================  ===============================  ======================
+Bench                  Units                            What it checks
+=====================  ===============================  ======================
+``tb_hn_decide``       ``atc_hn_decide``                Every reachable cell of
+                                                        the decision table
+                                                        against the table
+                                                        written row by row in
+                                                        the bench
+``tb_hn_pipe``         ``atc_hn_pipe``,                 Random lookups against
+                       ``atc_hn_decide``,               a reference filter,
+                       ``atc_hn_bib``                   back-to-back lookups
+                                                        of a set, victim, set
+                                                        and full parks, BIB
+                                                        writes, and single and
+                                                        double bit errors
+                                                        planted in the filter
+                                                        RAM (``SET_W`` 2)
+``tb_hn_tracker``      ``atc_hn_tracker``               A model of the tracker
+                                                        rules in the tests
+                                                        random, queue, park,
+                                                        full, errors (with
+                                                        unexpected CompAcks)
+                                                        and directed
+                                                        (``SET_W`` 2)
+``tb_hn_intake``       ``atc_hn_intake``                Holding buffer, READY
+                                                        and room, allocation
+                                                        order, request checks
+                                                        and error log
+``tb_hn_snoop``        ``atc_hn_snoop``                 Response masks, done,
+                                                        data merge, response
+                                                        errors including bogus
+                                                        IDs, reset with snoops
+                                                        outstanding
+``tb_hn_memif``        ``atc_hn_memif``                 Room gating, both AW
+                                                        and W orders at the
+                                                        slice, W lines, R and
+                                                        B, slice errors
+``tb_hn_dbuf_cmp``     ``atc_hn_dbuf``, ``atc_hn_cmp``  Merge rule on tracker
+                                                        and BIB slots, read
+                                                        ports, completions
+                                                        under random
+                                                        ``m_cmp``
+                                                        backpressure, CompAck
+``tb_hn_regs``         ``atc_hn_regs``                  Directed register
+                                                        checks and random
+                                                        accesses with error
+                                                        and ECC events
+                                                        (``SET_W`` 7)
+=====================  ===============================  ======================
+
+Protocol models
+~~~~~~~~~~~~~~~
+
+The home node's messages and its filter pipeline were also modelled in
+Murphi before the RTL. The models, their results and what they leave out are
+described in the Protocol models document, section Home node models.
+
+Not verified yet
+~~~~~~~~~~~~~~~~
+
+* Per-class tracker quotas and BIB caps are not built, so nothing tests
+  them. The port checker only checks that all room bits are equal.
+* Filter errors cannot be injected from the ports, so no top-level test
+  reaches the corrected and uncorrectable filter paths, ``ECC_CORR`` or
+  ``ERR_FILTER_UNCORR``. Only the pipeline unit bench plants errors, by
+  writing the filter RAM directly.
+* No top-level test sends a bad snoop response (unexpected, a second dirty
+  response, dirty data for a shared snoop) or an unexpected CompAck. These
+  errors are checked only in the snoop unit and tracker unit benches.
+* Coverage of the home node RTL has not been measured. ``make coverage``
+  covers the slice only.
+* There are no formal proofs of the home node.
+* The home node has not been tested in front of the slice. The tests place a
+  memory model behind it.
+* The unit benches and the Murphi models are not part of CI.
