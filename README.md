@@ -7,9 +7,15 @@ subordinate port, misses and write-backs leave on a 256-bit AXI4 manager
 port, and software configures the slice through APB4. The RTL is
 Verilog-2005 and targets about 360 MHz on ASAP7.
 
-This is release 1.0. Every feature of the specification is built and
-tested, the measured results below name the make target that measured each,
-and the known issues hold no data corruption and no hang.
+The slice is at release 1.0. Every feature of its specification is built
+and tested, the measured results below name the make target that measured
+each, and its known issues hold no data corruption and no hang.
+
+The repository also holds a second block, the snoop-filter home node
+(`atc_hn`), which sits in front of a slice as the point of coherence for 16
+caching cores with MESI caches and 16 non-caching requesters. Its main path
+is built and tested end to end; its class quotas, filter error injection,
+counters and sign-off are not built yet (see "Home node" below).
 
 ```
         s_axi (512b, class on AxUSER)   room bits              s_apb
@@ -80,12 +86,69 @@ CI runs `bash .ci/run`, which calls `make lint`, `make test`, `make elab`,
 `make coverage`, `make formal` and `make mutants`. The tools that run each
 step, and their versions, are listed in `tools/README.rst`.
 
+## Home node
+
+```
+ s_req (requests, class)      m_snp (one multicast snoop a cycle)
+      |                              ^
+ +----v--------+   +-------------+   |   +-------------+
+ |   intake    |-->|  tracker    |---+-->| snoop unit  |<-- s_srsp
+ | hold buffer |   | 64 entries, |       | masks, data |
+ +-------------+   | line queues |<------+-------------+
+                   +--+-------+--+  done        |
+              issue   |       ^  plan           v
+                   +--v-------+--+        +-------------+
+                   | filter pipe |------->|    BIB      |
+                   | S1 S2 S3,   | evict  | 16 entries  |
+                   | 2**SET_W x  |        +------+------+
+                   | 16 ways, NRU|               |
+                   +-------------+               v
+   +-------------+   +-------------+      +-------------+
+   | completion  |<--| data buffer |<---->|   memory    |--> m_axi (512b, to the slice)
+   |    unit     |   | 80 lines    |      |   manager   |<-- room bits
+   +------+------+   +-------------+      +-------------+
+          v m_cmp, s_ack
+```
+
+The home node serializes the transactions of each line in arrival order,
+looks requests up in an inclusive snoop filter one a cycle, snoops the
+cores that need it, and reads and writes the slice through an AXI4 manager
+port of the form a plain requester uses, so it also works in front of any
+AXI4 memory. Its specification is `doc/hn_interface.rst`, its units are
+described in `doc/hn_microarchitecture.rst`, and its registers for software
+are in `sw/atc_hn_regs.h`.
+
+| Feature | State |
+|---|---|
+| Seven requests (ReadShared, ReadUnique, Upgrade, ReadOnce, WriteUnique, WriteBack, Evict) and three snoops, with the decision table of the specification | built |
+| Inclusive snoop filter (1024 sets of 16 ways at full size), NRU victims, same-set forwarding, SECDED per way | built |
+| 64-entry tracker with per-line queues, parks and wake-ups; 16-entry back-invalidation buffer | built |
+| Completions after every snoop response, CompAck, retire rules, request, slice and protocol errors logged | built |
+| Per-slot slice accesses issued by the slice's per-class room bits | built |
+| APB registers: status, error log, interrupt, ECC count | built |
+| Per-class tracker quotas and room bits, per-class BIB cap | not built (every room bit is equal) |
+| Filter error injection, event counters | not built |
+| Synthesis, layout, coverage, proofs of the home node; the slice behind it in a test | not done |
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Cycles added to a ReadShared that needs no snoop (request to AR, plus R to completion) | at most 8 | 8 | `make test` (`hn_perf_latency`) |
+| m_cmp busy, 20,000 cycles of ReadOnce and ReadShared of shared lines, slice at 20 cycles | at least 95% | 100.0% | `make test` (`hn_perf_cmp`) |
+| Allocations a cycle with the filter full, holders answering 10 cycles after the snoop | at least 0.5 | 1.00 | `make test` (`hn_perf_alloc`) |
+
+All three figures were measured on the two-bit filter build
+(`SET_W` 2), in Verilator and in the event simulator, with the same result.
+The Murphi models of the home node (`make model`) pass; what each leaves
+out is in `doc/models.rst`.
+
 ## Documents
 
 | Document | Contents |
 |---|---|
-| `doc/interface.rst` | the specification: ports, registers, behaviour and ordering |
-| `doc/microarchitecture.rst` | units, pipeline and the signals between units |
+| `doc/interface.rst` | the slice's specification: ports, registers, behaviour and ordering |
+| `doc/microarchitecture.rst` | the slice's units, pipeline and the signals between units |
+| `doc/hn_interface.rst` | the home node's specification |
+| `doc/hn_microarchitecture.rst` | the home node's units, pipeline and the signals between them |
 | `doc/design_review.rst` | review findings, fixes and the tests that cover them |
 | `doc/verification.rst` | the test plan |
 | `doc/signoff.rst` | coverage, proofs, layout, equivalence and the gate-level run |
@@ -93,7 +156,8 @@ step, and their versions, are listed in `tools/README.rst`.
 | `doc/models.rst` | the Murphi models |
 | `doc/known_issues.rst` | failing tests, missing features and weaknesses |
 
-The register map for software is `sw/atc_slc_regs.h`.
+The register maps for software are `sw/atc_slc_regs.h` and
+`sw/atc_hn_regs.h`.
 
 ## Measured results
 
