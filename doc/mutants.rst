@@ -307,8 +307,8 @@ time-outs.
 Result         Rows
 =============  ======================================================
 killed         m57, m58, m60 to m63, m65 to m69, m71, m73 to m76
-survived       m70, m72
-timeout        m59, m64
+survived       m70, m72 (killed after the changes below)
+timeout        m59, m64 (killed after the changes below)
 =============  ======================================================
 
 Eight rows are killed by the cycle watchdog, seven by a bound assertion of
@@ -317,40 +317,28 @@ the unit's own checker and m60 by a testbench error. m67 survived
 requests. Its row now names ``hn_random.few_lines``, where the watchdog ends
 the run (run alone at commit ba12703).
 
-The following rows are not killed, and ``make mutants`` fails on them
-until each gets a test that catches it or a written waiver.
+The first run left four rows alive, and each was then met by a change to
+the testbench, never to the design:
 
-m59 and m64 (``atc_hn_memif.v``)
-   Both faults are in the AW issue logic of the memory manager, and both
-   reuse a slice write ID while its write is still open. The testbench
-   reports it within a few thousand cycles (``memory: AW ID 64 reused
-   while its write is open``, and for m64 also the ``a_b_slot`` assertion
-   of ``atc_hn_memif_chk.sv``), but an error does not stop the test. The
-   run goes on toward the testbench's cycle limit, repeating the errors in
-   every cycle, and after 122 s it is counted as a time-out, which is no
-   kill. A testbench that stops after its first errors would turn both
-   into kills.
+* m59 and m64 (``atc_hn_memif.v``) reuse a slice write ID while its write
+  is open. The testbench reported it at once, but an error did not stop the
+  run in the event simulator, which timed out after 122 s (no kill). The
+  testbench now stops after 20 errors, and both rows are killed by the
+  memory manager's checker.
+* m70 (``atc_hn_pipe.v``) makes a lookup right behind a write of the same
+  row see every way as uncorrectable, and logs a false filter error. Every
+  home node test now ends by checking that ``ERR_COUNT``, ``ERR_INFO``,
+  ``IRQ_STATUS`` and ``ECC_CORR`` are clear, and the row now names
+  ``hn_set_b2b``, whose back-to-back lookups of one set kill it.
+  ``hn_decision_table`` looks up one request at a time and never reaches
+  the line.
+* m72 (``atc_hn_regs.v``) sets ``ECC_CORR`` to all ones on a write instead
+  of clearing it. ``hn_errors_request`` now writes both counters and reads
+  them back, and the registers' checker kills the row.
 
-m70 (``atc_hn_pipe.v``)
-   A lookup right behind a write of the same row sees every way as
-   uncorrectable. The row it writes back is the correct one, so the only
-   effect is a false filter error, logged in ``ERR_COUNT`` and
-   ``ERR_INFO`` and raised in ``IRQ_STATUS``. No top-level test checks
-   that traffic without injected errors leaves the error registers clear.
-   The mutant also passes ``hn_set_b2b``, ``hn_victim_b2b``,
-   ``hn_random.few_lines`` and ``hn_smoke`` (runs by hand, not recorded).
-   A check of the error registers at the end of each test, like the
-   slice's ``ecc_clean``, is needed.
+The four rows were run again with ``run.py --record`` and are recorded as
+killed at the commits the table gives. All 20 home node rows are killed.
 
-m72 (``atc_hn_regs.v``)
-   A write to ``ECC_CORR`` sets the corrected-error counter to all ones
-   instead of clearing it. No top-level test writes ``ECC_CORR``. The
-   registers' unit testbench (``tb_hn_regs``) does, and its run on the
-   mutated copy fails the ``a_read`` assertion of ``atc_hn_regs_chk.sv``
-   while the unmutated copy passes (by hand, at commit 2974526). The runner
-   takes only top-level tests and proof tasks, so the row stays a survivor
-   until a top-level test clears the counter or the runner learns to run
-   unit testbenches.
 
 Table
 -----
@@ -778,7 +766,7 @@ Table
      - ``if (bib_aw_fire && !aw_bypass_bib) begin``
      - ``if (bib_aw_fire || !aw_bypass_bib) begin``
      - hn_random.few_lines
-     - timeout
+     - killed
    * - m60
      - control
      - ``atc_hn_tracker.v:568``
@@ -813,7 +801,7 @@ Table
      - ``assign aw_bypass_trk = aw_free && !aw_pick[HN_SID_W] && trk_aw_room && !aw_bypass_bib;``
      - ``assign aw_bypass_trk = aw_free && !aw_pick[HN_SID_W] || trk_aw_room && !aw_bypass_bib;``
      - hn_random.few_lines
-     - timeout
+     - killed
    * - m65
      - control
      - ``atc_hn_regs.v:191``
@@ -854,8 +842,8 @@ Table
      - ``atc_hn_pipe.v:391``
      - ``uncorr_c = same_row ? {HN_WAYS{1'b0}} : s3_uncorr_reg;``
      - ``uncorr_c = same_row ? {HN_WAYS{1'b1}} : s3_uncorr_reg;``
-     - hn_decision_table
-     - survived
+     - hn_set_b2b
+     - killed
    * - m71
      - datapath
      - ``atc_hn_memif.v:261``
@@ -869,7 +857,7 @@ Table
      - ``assign ecc_corr_base = ecc_clear ? {CNT_W{1'b0}} : ecc_corr_reg;``
      - ``assign ecc_corr_base = ecc_clear ? {CNT_W{1'b1}} : ecc_corr_reg;``
      - hn_errors_request
-     - survived
+     - killed
    * - m73
      - datapath
      - ``atc_hn_intake.v:103``
