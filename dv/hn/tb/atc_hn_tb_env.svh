@@ -44,6 +44,9 @@ class atc_hn_env;
   int snp_ready_pct;
   int cmp_ready_pct;
   int req_gap_pct;
+  int req_spacing;
+  bit park_acks;
+  bit hold_srsp_node[HN_CNODES];
 
   // Interconnect state
   atc_hn_request req_cur;
@@ -52,6 +55,8 @@ class atc_hn_env;
   atc_hn_response srsp_cur;
   int ack_q[$];
   int ack_cur;
+  int parked_acks[$];
+  longint last_req_cycle;
   bit [15:0] snp_pending[HN_SLOTS];
 
   // Line order and latest stores
@@ -70,6 +75,7 @@ class atc_hn_env;
   atc_hn_seen ar_log[$];
   atc_hn_seen r_log[$];
   atc_hn_seen aw_log[$];
+  atc_hn_seen b_log[$];
   int unsigned cmp_count;
   int unsigned req_count;
   int unsigned snp_count;
@@ -184,20 +190,37 @@ class atc_hn_env;
   endfunction
 
   function void push_ack(int home_id);
-    ack_q.push_back(home_id);
+    if (park_acks) parked_acks.push_back(home_id);
+    else ack_q.push_back(home_id);
+  endfunction
+
+  // Parked CompAck of the given line, sent from the next cycle on
+  function bit release_ack(bit [47:0] addr);
+    foreach (parked_acks[i])
+      if (ack_line.exists(parked_acks[i]) && ack_line[parked_acks[i]] == addr) begin
+        ack_q.push_back(parked_acks[i]);
+        parked_acks.delete(i);
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  function void release_all_acks();
+    while (parked_acks.size() != 0) ack_q.push_back(parked_acks.pop_front());
   endfunction
 
   function bit quiet();
     foreach (nodes[n]) if (!nodes[n].idle(hold_node[n])) return 0;
     foreach (snp_pending[i]) if (snp_pending[i] != 0) return 0;
     return req_cur == null && srsp_cur == null && srsp_q.size() == 0 && ack_q.size() == 0
+        && parked_acks.size() == 0
         && ack_cur < 0 && !mem.busy() && !vif.m_snp_valid && !vif.m_cmp_valid
         && !vif.m_axi_arvalid && !vif.m_axi_awvalid && !vif.m_axi_wvalid;
   endfunction
 
   // Drive the testbench side for the coming clock edge
   function void drive();
-    if (req_cur == null && !chance(req_gap_pct)) begin
+    if (req_cur == null && !chance(req_gap_pct) && cycle - last_req_cycle >= req_spacing) begin
       for (int k = 0; k < HN_NODES; k++) begin
         int n = (req_next + k) % HN_NODES;
         if (!hold_node[n] && nodes[n].out_q.size() != 0) begin
@@ -222,9 +245,13 @@ class atc_hn_env;
     vif.m_cmp_ready = chance(cmp_ready_pct);
 
     if (srsp_cur == null && srsp_q.size() != 0) begin
-      int pick = $urandom_range(srsp_q.size() - 1);
-      srsp_cur = srsp_q[pick];
-      srsp_q.delete(pick);
+      int ready_list[$];
+      foreach (srsp_q[i]) if (!hold_srsp_node[srsp_q[i].src]) ready_list.push_back(i);
+      if (ready_list.size() != 0) begin
+        int pick = ready_list[$urandom_range(ready_list.size() - 1)];
+        srsp_cur = srsp_q[pick];
+        srsp_q.delete(pick);
+      end
     end
     vif.s_srsp_valid = srsp_cur != null;
     if (srsp_cur != null) begin
@@ -314,12 +341,20 @@ class atc_hn_env;
       mem.accept_aw();
     end
     if (w_fire) mem.accept_w();
-    if (b_fire) mem.accept_b();
+    if (b_fire) begin
+      if (logging) begin
+        atc_hn_seen item = seen(vif.m_axi_bresp, '0);
+        item.id = vif.m_axi_bid;
+        b_log.push_back(item);
+      end
+      mem.accept_b();
+    end
   endfunction
 
   function void take_request();
     atc_hn_request t = req_cur;
     req_cur = null;
+    last_req_cycle = cycle;
     t.accepted = 1;
     t.accept_cycle = cycle;
     req_count++;
@@ -529,6 +564,27 @@ class atc_hn_env;
     ar_log.delete();
     r_log.delete();
     aw_log.delete();
+    b_log.delete();
+  endfunction
+
+  // Everything the testbench holds goes with a reset of the home node
+  function void clear_all();
+    req_cur = null;
+    srsp_q.delete();
+    srsp_cur = null;
+    ack_q.delete();
+    ack_cur = -1;
+    parked_acks.delete();
+    foreach (snp_pending[i]) snp_pending[i] = '0;
+    line_q.delete();
+    line_ack.delete();
+    ack_line.delete();
+    history.delete();
+    poisoned.delete();
+    foreach (nodes[n]) nodes[n].clear();
+    mem.clear();
+    model.reset();
+    clear_logs();
   endfunction
 
   function int unsigned total_errors();

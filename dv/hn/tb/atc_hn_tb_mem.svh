@@ -31,6 +31,7 @@ class atc_hn_mem;
   int aw_stall_pct;
   int w_stall_pct;
   bit in_order;
+  bit hold_b;
 
   atc_hn_mem_read reads[$];
   atc_hn_mem_write aw_q[$];
@@ -53,6 +54,17 @@ class atc_hn_mem;
     aw_stall_pct = 20;
     w_stall_pct = 20;
     in_order = 0;
+    r_index = -1;
+    b_index = -1;
+  endfunction
+
+  function void clear();
+    image.delete();
+    reads.delete();
+    aw_q.delete();
+    w_data_q.delete();
+    w_strb_q.delete();
+    writes.delete();
     r_index = -1;
     b_index = -1;
   endfunction
@@ -116,7 +128,7 @@ class atc_hn_mem;
 
     if (b_index < 0) begin
       int due_list[$];
-      foreach (writes[i]) if (writes[i].due <= now) due_list.push_back(i);
+      foreach (writes[i]) if (writes[i].due <= now && !hold_b) due_list.push_back(i);
       if (due_list.size() != 0) begin
         b_index = in_order ? due_list[0] : due_list[$urandom_range(due_list.size() - 1)];
         vif.m_axi_bvalid = 1'b1;

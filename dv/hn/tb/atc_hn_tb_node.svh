@@ -91,6 +91,18 @@ class atc_hn_node;
     classes.push_back(id % HN_CLASSES);
   endfunction
 
+  function void clear();
+    state.delete();
+    line.delete();
+    fills.delete();
+    wbs.delete();
+    open.delete();
+    out_q.delete();
+    snoops.delete();
+    answering.delete();
+    ops_left = 0;
+  endfunction
+
   function void error(string message);
     env.error($sformatf("node %0d: %s", id, message));
   endfunction
@@ -151,6 +163,12 @@ class atc_hn_node;
     t.cls = cls < 0 ? pick_class() : cls;
     t.data = data;
     t.strb = strb;
+
+    // Strobes of every other request, and the data of all but a WriteBack, are don't-care
+    if (op != REQ_WRITE_UNIQUE) begin
+      t.strb = {$urandom(), $urandom()};
+      if (op != REQ_WRITE_BACK) for (int i = 0; i < 16; i++) t.data[i*32+:32] = $urandom();
+    end
     t.expect_error = op > REQ_EVICT || (!caching && op != REQ_READ_ONCE && op != REQ_WRITE_UNIQUE)
         || addr[8:6] != env.slice_id;
     open[t.txn] = t;

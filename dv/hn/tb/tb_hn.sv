@@ -5,6 +5,7 @@ module tb_hn #(
 );
   import atc_hn_tb_pkg::*;
   import atc_hn_tb_tests_pkg::*;
+  import atc_hn_tb_cex_tests_pkg::*;
 
   logic clk = 1'b0;
 
@@ -109,7 +110,7 @@ module tb_hn #(
   );
 
   atc_hn_env env;
-  atc_hn_tests tests;
+  atc_hn_cex_tests tests;
 
   initial begin
     string name;
