@@ -378,7 +378,9 @@ yet. The models are ``model/hn_messages.m`` (the message model) and
      - S3 also compares its line with the victim that the previous S3 moved
        to the BIB and, on a match, waits for that BIB entry.
      - ``hn_victim_b2b`` (an allocation that evicts V, followed in the next
-       cycle by a request for V, with V dirty at its holder); the pipeline
+       cycle by a request for V, with V dirty at its holder),
+       ``hn_cex_victim_nonalloc`` (the same with a WriteBack, ReadOnce,
+       WriteUnique or Evict of V one to four cycles behind); the pipeline
        model
    * - H4
      - Class 0 at a tracker maximum of 2. Cores A and B each have a
