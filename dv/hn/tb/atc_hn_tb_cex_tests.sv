@@ -452,7 +452,9 @@ package atc_hn_tb_cex_tests_pkg;
           env.wait_cycles(1);
           #2;
           open = open_ports();
-          if (open != "" || env.vif.irq) env.error($sformatf("in reset:%s%s", open, env.vif.irq ? " irq" : ""));
+          if (env.vif.s_apb_pready) open = {open, " PREADY"};
+          if (env.vif.irq) open = {open, " irq"};
+          if (open != "") env.error($sformatf("in reset:%s", open));
         end
 
         // A request waits at the port from reset on, so it goes in the first cycle it can
