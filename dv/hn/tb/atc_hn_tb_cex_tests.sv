@@ -173,7 +173,7 @@ package atc_hn_tb_cex_tests_pkg;
           env.nodes[holder].snoop_delay_min = 0;
           env.nodes[holder].snoop_delay_max = 20;
 
-          // Reached: V evicted to the BIB, request at the intended distance while the entry is busy
+          // V went to the BIB, and the request arrived at the intended distance while the entry was busy
           bib = bib_snoop_index(v);
           arrival = request_cycle(late);
           if (bib < 0) begin
@@ -322,7 +322,8 @@ package atc_hn_tb_cex_tests_pkg;
       end
     endtask
 
-    // A dirty BIB entry's B and a clean entry's last response in one cycle, a request parked on the clean line
+    // A dirty BIB entry's B and a clean entry's last response land in one cycle, with a request parked
+    // on the clean entry's line
     task test_bib_two_frees();
       if (sets > 4) $fatal(1, "hn_bib_two_frees needs the SET_W=2 build");
       start(0);

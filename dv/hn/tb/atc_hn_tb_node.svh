@@ -164,7 +164,7 @@ class atc_hn_node;
     t.data = data;
     t.strb = strb;
 
-    // Strobes of every other request, and the data of all but a WriteBack, are don't-care
+    // The home node ignores these, so they are random on every request
     if (op != REQ_WRITE_UNIQUE) begin
       t.strb = {$urandom(), $urandom()};
       if (op != REQ_WRITE_BACK) for (int i = 0; i < 16; i++) t.data[i*32+:32] = $urandom();
