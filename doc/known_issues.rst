@@ -129,3 +129,50 @@ Weaknesses
 * The tag pipeline testbench models the replay queue at the level of parks,
   replays and leaves. Wake-ups, the arbiter's replay turn and the class
   release are checked only by the bound assertions in top-level tests.
+
+Home node
+---------
+
+The home node's tests all pass, in Verilator and in the event simulator, so
+none of them is listed as a failing test.
+
+Features not built yet:
+
+* Per-class tracker reserves and maxima, per-class room bits and a per-class
+  BIB cap. Every room bit is equal, and any class may fill the tracker and
+  the BIB. The H4 test (``hn_compack_wb_buffer``) therefore fills the
+  tracker instead of setting class maxima of 1 and 2.
+* Filter error injection through registers, and the event counters
+  (requests by type, filter hits and misses, snoops, back-invalidations,
+  dirty responses). The filter's SECDED correction and the uncorrectable
+  way are exercised only by the filter pipeline's unit testbench.
+* Top-level tests of protocol errors (unexpected, duplicate or double-dirty
+  snoop responses, unexpected CompAck). They are exercised only by the
+  snoop unit's and the tracker's unit testbenches.
+* Tests with the slice behind the home node, synthesis and layout of the
+  home node, line and branch coverage of its RTL (``make coverage`` covers
+  the slice only) and formal proofs of its rules.
+
+Weaknesses:
+
+* A request that waits for a way of a busy set or for a BIB entry has no
+  bound on its wait (design review H8). A later request of another line
+  can take the way or entry its wake-up was for, and with adverse timing
+  this can repeat. The specification says so. No test shows it.
+* The memory manager logs slice errors through a queue of four. If read and
+  write errors arrive together in more than about three cycles running,
+  further errors are neither logged nor counted, where the specification
+  counts every error.
+* Synthesis's elaboration check warns that five reads of 80-entry arrays
+  (in the snoop unit, the memory manager and the data buffer) take a 7-bit
+  index that could pass the last entry. The index never does in operation,
+  but simulation and a netlist would differ there.
+* The Murphi models are cut down to run in under five minutes: the message
+  model stops at four requests and two stores per line and has no byte
+  strobes, errors, classes or tracker limits, and the pipeline model has
+  three requests, a one-entry BIB and request kinds instead of the full
+  decision table (Protocol models, Home node models).
+* The home node testbench is compiled without C++ optimization, to keep its
+  two builds short in CI. Its tests run about three times slower for it.
+* The unit testbenches of ``dv/hn/unit`` run with ``make unit``, outside CI.
+
