@@ -46,6 +46,8 @@ module atc_hn_tracker_chk #(
     input logic        cmp_op,
     input logic [ 1:0] cmp_grant,
     input logic        cmp_err,
+    input logic        cmp_left_valid,
+    input logic [ 5:0] cmp_left_idx,
     input logic        ack_valid,
     input logic [ 5:0] ack_idx,
     input logic        idle,
@@ -97,6 +99,7 @@ module atc_hn_tracker_chk #(
   logic [N-1:0] rd_planned;
   logic [N-1:0] wr_planned;
   logic [N-1:0] cmp_seen;
+  logic [N-1:0] cmp_inside;
   logic [N-1:0] ack_wait;
   logic [N-1:0] ack_planned;
 
@@ -110,6 +113,7 @@ module atc_hn_tracker_chk #(
       rd_planned <= '0;
       wr_planned <= '0;
       cmp_seen <= '0;
+      cmp_inside <= '0;
       ack_wait <= '0;
       ack_planned <= '0;
       for (int i = 0; i < N; i++) begin
@@ -150,6 +154,8 @@ module atc_hn_tracker_chk #(
         cmp_seen[cmp_idx] <= 1'b1;
         ack_wait[cmp_idx] <= ack_planned[cmp_idx] && !cmp_err && !err_reg[cmp_idx];
       end
+      if (cmp_left_valid) cmp_inside[cmp_left_idx] <= 1'b0;
+      if (cmp_fire) cmp_inside[cmp_idx] <= 1'b1;
       if (ack_valid && ack_wait[ack_idx]) ack_wait[ack_idx] <= 1'b0;
       if (retire_valid) ack_planned[retire_idx] <= 1'b0;
     end
@@ -305,6 +311,20 @@ module atc_hn_tracker_chk #(
                        !wr_open[retire_idx] && !rd_planned[retire_idx] &&
                        !wr_planned[retire_idx] && !ack_wait[retire_idx] &&
                        !looking[retire_idx]);
+
+  // The entry, and so its home ID and snoop ID, stays taken until its
+  // completion has left on m_cmp
+  a_cmp_left_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_left_valid |-> cmp_inside[cmp_left_idx]);
+
+  a_retire_cmp_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid |-> !cmp_inside[retire_idx]);
+
+  a_alloc_cmp_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_ready |-> !cmp_inside[alloc_idx]);
 
   // Retires take turns, so a ready entry waits less than one round
   int unsigned retire_wait[N];

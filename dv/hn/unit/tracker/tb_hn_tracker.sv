@@ -1,4 +1,5 @@
 // Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=2 --top-module tb_hn_tracker -Mdir build/hn_tracker -o Vtb_hn_tracker rtl/atc_hn_tracker.v dv/hn/checkers/atc_hn_tracker_chk.sv dv/hn/unit/tracker/tb_hn_tracker.sv && build/hn_tracker/Vtb_hn_tracker +seed=1 +verilator+rand+reset+2
+// Tests: random queue park full errors directed
 
 module tb_hn_tracker #(
     parameter SET_W = 2
@@ -76,6 +77,8 @@ module tb_hn_tracker #(
   logic                    cmp_op;
   logic [  HN_GRANT_W-1:0] cmp_grant;
   logic                    cmp_err;
+  logic                    cmp_left_valid;
+  logic [    HN_TRK_W-1:0] cmp_left_idx;
   logic                    ack_valid;
   logic [    HN_TRK_W-1:0] ack_idx;
   logic                    idle;
@@ -141,6 +144,8 @@ module tb_hn_tracker #(
       .cmp_op        (cmp_op),
       .cmp_grant     (cmp_grant),
       .cmp_err       (cmp_err),
+      .cmp_left_valid(cmp_left_valid),
+      .cmp_left_idx  (cmp_left_idx),
       .ack_valid     (ack_valid),
       .ack_idx       (ack_idx),
       .idle          (idle),
@@ -174,6 +179,8 @@ module tb_hn_tracker #(
   int lines = 8;
   int classes = 16;
   int max_delay = 12;
+  int cmp_delay = 6;
+  int p_cmp_quick = 30;
   int extra_lookup = 2;
   int errors = 0;
 
@@ -212,6 +219,7 @@ module tb_hn_tracker #(
   bit m_wr_out[N];
   bit m_wr_err[N];
   bit m_cmp_sent[N];
+  bit m_cmp_out[N];
   bit m_ack_need[N];
   int m_line_q[bit [HN_LADDR_W-1:0]][$];
   longint m_alloc_count;
@@ -250,6 +258,8 @@ module tb_hn_tracker #(
   int cov_wr_err_cmp;
   int cov_grant_m;
   int cov_retire;
+  int cov_cmp_held;
+  int cov_cmp_b2b;
   int cov_full;
   int issue_order_bad;
 
@@ -272,8 +282,8 @@ module tb_hn_tracker #(
         !(plan_b && (m_wr_need[i] || m_wr_out[i]));
   endfunction
 
-  function automatic bit retire_ready_of(int i);
-    if (!m_valid[i] || !m_cmp_sent[i] || m_ack_need[i]) return 0;
+  function automatic bit retire_ready_of(int i, bit need_left = 1);
+    if (!m_valid[i] || !m_cmp_sent[i] || (need_left && m_cmp_out[i]) || m_ack_need[i]) return 0;
     if (m_err[i]) return 1;
     return m_state[i] == M_ACTIVE && !m_snp_pend[i] && !m_rd_need[i] && !m_rd_out[i] &&
         !m_wr_need[i] && !m_wr_out[i];
@@ -361,6 +371,8 @@ module tb_hn_tracker #(
   event_t wr_q[$];
   event_t ack_q[$];
   event_t look_q[$];
+  event_t cmp_q[$];
+  bit cmp_left_last;
   longint now;
   bit bib_busy[HN_BIB];
 
@@ -376,6 +388,14 @@ module tb_hn_tracker #(
     int k = 0;
     while (k < q.size() && q[k].due <= e.due) k++;
     q.insert(k, e);
+  endfunction
+
+  // Entry with its completion in the completion unit, taken from the unit's
+  // own queue and not from the model
+  function automatic bit cmp_inside(int i);
+    if (cmp_left_valid && cmp_left_idx == i) return 1;
+    foreach (cmp_q[k]) if (cmp_q[k].id == i) return 1;
+    return 0;
   endfunction
 
   function automatic bit [HN_PLAN_W-1:0] random_plan();
@@ -518,6 +538,17 @@ module tb_hn_tracker #(
       wr_done_err = chance(50);
     end
     cmp_ready = chance(p_cmp_ready);
+
+    // One completion a cycle leaves on m_cmp, in the order of the cycles they
+    // are due. A later completion can pass an earlier one, which the real
+    // unit never does, because the tracker must not depend on that order.
+    cmp_left_valid = 0;
+    cmp_left_idx = 0;
+    if (cmp_q.size() != 0 && cmp_q[0].due <= now) begin
+      cmp_left_valid = 1;
+      cmp_left_idx = cmp_q[0].id;
+      void'(cmp_q.pop_front());
+    end
     ack_valid = 0;
     ack_idx   = 0;
     if (ack_q.size() != 0 && ack_q[0].due <= now) begin
@@ -631,6 +662,13 @@ module tb_hn_tracker #(
     if (retire_valid !== any) fail($sformatf("retire %0b, expected %0b", retire_valid, any));
     if (retire_valid && !retire_ready_of(retire_idx))
       fail($sformatf("entry %0d retired early", retire_idx));
+    for (int i = 0; i < N; i++) if (retire_ready_of(i, 0) && !retire_ready_of(i)) cov_cmp_held++;
+
+    // Entries whose completion has not left on m_cmp
+    if (retire_valid && cmp_inside(retire_idx))
+      fail($sformatf("entry %0d retired before its completion left", retire_idx));
+    if (alloc_ready && cmp_inside(alloc_idx))
+      fail($sformatf("entry %0d offered for allocation before its completion left", alloc_idx));
 
     // Handshakes
     alloc_fire = alloc_valid && alloc_ready;
@@ -681,6 +719,23 @@ module tb_hn_tracker #(
       end
       m_valid[r] = 0;
     end
+
+    // Completion left
+    if (cmp_left_valid) begin
+      int i = cmp_left_idx;
+      if (!m_cmp_out[i]) fail($sformatf("bench: completion of entry %0d left twice", i));
+      m_cmp_out[i] = 0;
+      if (cmp_left_last) cov_cmp_b2b++;
+
+      // The requester sees the completion only now
+      if (m_ack_need[i]) begin
+        event_t e;
+        e.due = now + 1 + $urandom_range(max_delay);
+        e.id  = i;
+        push_event(ack_q, e);
+      end
+    end
+    cmp_left_last = cmp_left_valid;
 
     // Parked entries wake
     for (int i = 0; i < N; i++) begin
@@ -823,11 +878,12 @@ module tb_hn_tracker #(
       if (m_rd_err[i] && !m_err[i]) cov_rd_err_cmp++;
       if (!m_err[i] && !m_rd_err[i] && err) cov_wr_err_cmp++;
       if (grant == GRANT_M && m_plan[i][PLAN_M_IF_DIRTY] && !m_err[i]) cov_grant_m++;
-      if (m_ack_need[i]) begin
+      m_cmp_out[i] = 1;
+      begin
         event_t e;
-        e.due = now + 1 + $urandom_range(max_delay);
+        e.due = now + 1 + (chance(p_cmp_quick) ? 0 : $urandom_range(cmp_delay - 1));
         e.id  = i;
-        push_event(ack_q, e);
+        push_event(cmp_q, e);
       end
     end
 
@@ -855,6 +911,7 @@ module tb_hn_tracker #(
       m_wr_out[i] = 0;
       m_wr_err[i] = 0;
       m_cmp_sent[i] = 0;
+      m_cmp_out[i] = 0;
       m_ack_need[i] = 0;
       if (alloc_err) cov_err_entry++;
       else begin
@@ -945,6 +1002,7 @@ module tb_hn_tracker #(
         lines = 64;
         p_cmp_ready = 30;
         max_delay = 30;
+        cmp_delay = 16;
       end
       "errors": begin
         p_alloc_err = 20;
@@ -956,6 +1014,7 @@ module tb_hn_tracker #(
         directed = 1;
         extra_lookup = 0;
         max_delay = 2;
+        cmp_delay = 2;
         p_cmp_ready = 100;
         cycles = 400;
       end
@@ -973,6 +1032,8 @@ module tb_hn_tracker #(
     ar_ready = 0;
     aw_ready = 0;
     cmp_ready = 0;
+    cmp_left_valid = 0;
+    cmp_left_idx = 0;
     busy_set = 0;
     repeat (5) @(posedge clk);
     @(negedge clk);
@@ -1003,6 +1064,7 @@ module tb_hn_tracker #(
       now++;
     end
     if (free_entries() != N || !idle) fail("entries left after the drain");
+    if (cmp_q.size() != 0) fail("completions left in the completion unit after the drain");
 
     report();
   end
@@ -1022,7 +1084,9 @@ module tb_hn_tracker #(
     $display("reuse %0d full %0d err entries %0d bad acks %0d rd err %0d wr err %0d grant M %0d",
              cov_reuse, cov_full, cov_err_entry, cov_ack_bad, cov_rd_err_cmp, cov_wr_err_cmp,
              cov_grant_m);
+    $display("retire held by m_cmp %0d back-to-back m_cmp %0d", cov_cmp_held, cov_cmp_b2b);
     need(cov_issue > 0 && cov_retire > 0, "issue and retire");
+    need(cov_cmp_held > 0, "retire held until the completion left");
     case (test_name)
       "random": begin
         for (int k = 0; k < 3; k++) need(cov_rd_kind[k] > 0, $sformatf("read kind %0d", k));
@@ -1031,6 +1095,7 @@ module tb_hn_tracker #(
         need(cov_wr_dirty_done > 0, "write after a dirty snoop");
         need(cov_grant_m > 0, "M granted after a dirty snoop");
         need(cov_reuse > 0, "entry reused after retire");
+        need(cov_cmp_b2b > 0, "completions leaving back to back");
       end
       "queue": need(cov_queue3_classes > 0, "three entries of one line in different classes");
       "park": begin
