@@ -128,8 +128,8 @@ test-hn-event: check-hn-list
 	  --default-setw $(HN_DEFAULT_SETW) --logdir $(BUILD)/logs_hn_ev --jobs $(JOBS) -- \
 	  '$(HN_EVENT_SIM_RUN)'
 
-# Unit testbenches of dv/unit, each built by the command on its first line.
-# They share JOBS compile jobs, two to a bench.
+# Unit testbenches of dv/unit and dv/hn/unit, each built by the command on its
+# first line. They share JOBS compile jobs, two to a bench.
 UNIT_TIMEOUT ?= 300
 
 unit:

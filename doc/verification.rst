@@ -661,37 +661,50 @@ Plusarg            Meaning
 Unit testbenches
 ----------------
 
-Six units also have testbenches of their own in ``dv/unit``. Each drives
-its unit alone, checks it against a reference kept in the bench and against
-the unit's bound checkers, and ends with a line that starts with ``PASS``.
-The command that builds and runs a bench, from the repository root, is on
-its first line.
+Six units of the slice have testbenches of their own in ``dv/unit``, and
+the home node's units have theirs in ``dv/hn/unit``. Each drives its unit
+alone, checks it against a reference kept in the bench and against the
+unit's bound checkers, and ends with a line that starts with ``PASS``. The
+command that builds and runs a bench, from the repository root, is on its
+first line. A slice bench is named after its folder and a home node bench
+after its file without ``tb_``, because ``dv/hn/unit/io`` holds five.
 
-=========  ===============================================  =======
-Bench      Units                                            SET_W
-=========  ===============================================  =======
-data       ``atc_data``, ``atc_dwq``, SECDED encoder and    7
-           decoder
-frontend   ``atc_fe_hold`` and ``atc_fe_quota`` with the    none
-           read channel's sizes
-learn      ``atc_learn``, sampler and histograms            10
-mshr       ``atc_mshr``, ``atc_mshr_entry``                 10
-regs       ``atc_regs``, quota and counter registers        7
-tagpipe    ``atc_tagpipe``, ``atc_repl``,                   10
-           ``atc_tag_decide``
-=========  ===============================================  =======
+===========  ===============================================  =======
+Bench        Units                                            SET_W
+===========  ===============================================  =======
+data         ``atc_data``, ``atc_dwq``, SECDED encoder and    7
+             decoder
+frontend     ``atc_fe_hold`` and ``atc_fe_quota`` with the    none
+             read channel's sizes
+learn        ``atc_learn``, sampler and histograms            10
+mshr         ``atc_mshr``, ``atc_mshr_entry``                 10
+regs         ``atc_regs``, quota and counter registers        7
+tagpipe      ``atc_tagpipe``, ``atc_repl``,                   10
+             ``atc_tag_decide``
+hn_decide    ``atc_hn_decide``                                none
+hn_pipe      ``atc_hn_pipe``, ``atc_hn_decide``,              2
+             ``atc_hn_bib``
+hn_tracker   ``atc_hn_tracker``, six tests                    2
+hn_dbuf_cmp  ``atc_hn_dbuf`` and ``atc_hn_cmp``               none
+hn_intake    ``atc_hn_intake``                                none
+hn_memif     ``atc_hn_memif``                                 none
+hn_regs      ``atc_hn_regs``                                  7
+hn_snoop     ``atc_hn_snoop``                                 none
+===========  ===============================================  =======
 
-``make unit`` builds and runs all six in Verilator, each by the command on
-its first line but with its model in ``build/unit/<bench>``. The benches
-share ``JOBS`` compile jobs, two to a bench, and the largest start first. A
-bench passes when it builds, exits with 0 within ``UNIT_TIMEOUT`` seconds
+``make unit`` builds and runs all of them in Verilator, each by the command
+on its first line but with its model in ``build/unit/<bench>``. A bench whose
+second line starts with ``// Tests:`` is run once for each test named there,
+with ``+TEST=<test>`` added, and each run counts as a result of its own
+(``hn_tracker:queue``). The benches share ``JOBS`` compile jobs, two to a
+bench, and the largest start first. A run passes when the bench builds, exits with 0 within ``UNIT_TIMEOUT`` seconds
 (300 by default) and prints exactly one pass line and no line that starts
 with ``FAIL`` or ``ERROR`` or holds ``%Error`` or ``%Fatal``. Anything else,
 a crash or a time-out among them, is a failure. A bench that finds an error
 ends with ``$fatal``, so it also exits non-zero when run by hand, and the
 runner names a failure line that comes with exit 0 as a fault of the bench.
-The target prints one line per bench with its build and run
-times and fails if any bench fails. ``python3 dv/unit/run.py regs mshr``
+The target prints one line per run with its build and run times and fails
+if any run fails. ``python3 dv/unit/run.py regs hn_snoop``
 runs some of the benches alone.
 
 The tag pipeline bench is built with its loops left rolled
