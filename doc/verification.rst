@@ -714,8 +714,10 @@ times as much C++, which had not compiled after 20 minutes with two jobs.
 From a clean build, ``make unit JOBS=4`` took 11.4 minutes on the shared
 machine (a load of about 20 on eight cores), 9.8 of them in the tag pipeline
 bench's build. All six benches passed. A second run with no source changed
-skips the builds and took 39 seconds. CI does not run the target, because a
-clean build takes too long there.
+skips the builds and took 39 seconds. The eight home node benches and
+frontend, run alone from a clean build with ``--jobs 3``, took 9.9 minutes,
+5.8 of them in the tracker bench's build, and all passed. CI does not run
+the target, because a clean build takes too long there.
 
 Formal
 ------
