@@ -696,9 +696,7 @@ module tb_hn_tracker #(
         m_ack_need[ack_idx] = 0;
       end else begin
         err_due = 1;
-        err_due_rec = {
-          ERR_ACK_UNEXPECTED, 5'd0, 2'b00, ack_idx[5:0], m_valid[ack_idx] ? m_laddr[ack_idx] : 39'd0
-        };
+        err_due_rec = {ERR_ACK_UNEXPECTED, 5'd0, 2'b00, ack_idx[5:0], 39'd0};
         cov_ack_bad++;
       end
     end
