@@ -1089,7 +1089,31 @@ hn_perf_alloc                 The filter full of clean lines, snoops
                               answered after 10 cycles: at least 10,000
                               allocations in 20,000 cycles, each with a
                               back-invalidation
+hn_cex_victim_nonalloc        The pipeline model's H3 case with requests that
+                              do not allocate: a WriteBack, ReadOnce,
+                              WriteUnique or Evict of a line 1 to 4 cycles
+                              after its eviction waits for the BIB entry
+hn_cex_retire_wake            The pipeline model's lost wake-up: every way of
+                              a set busy, an allocation looked up while a
+                              way's transaction retires 0 to 13 cycles later
+                              must complete, and evicts that way's line
+hn_cex_forward_free           The pipeline model's forwarding case: an
+                              allocation 1 to 3 cycles behind a WriteBack
+                              that frees a way takes that way and evicts
+                              nothing
+hn_bib_two_frees              Design review H7: a dirty BIB entry's B and a
+                              clean entry's last response in one cycle, with
+                              a request parked on the clean line
+hn_reset_mid                  Reset twice in random traffic: outputs and room
+                              low in reset, ports closed until READY, READY
+                              in time, a request in the first cycle of room
 ============================  ================================================
+
+Every request other than a WriteUnique carries random strobes, and every
+request other than a WriteUnique or WriteBack random data, which the
+specification says are ignored (design review H6). Every test ends by
+checking that the error log, the interrupt status and the ECC count are
+clear, after the error tests have cleared what they logged.
 
 The performance tests print their figure on a line that starts with
 ``FIGURE``. ``hn_victim_b2b`` and ``hn_perf_alloc`` need the ``SET_W`` 2
