@@ -388,7 +388,10 @@ error. Such a stale bit only costs a snoop that is answered I. The filter
 never lacks the bit of a node that holds the line: at every lookup of a line,
 every node that holds it has its bit set, unless the line sits in a BIB entry,
 and then the request waits (see Back-invalidation). A non-caching node never
-has a presence bit.
+has a presence bit. A copy in a node's write-back buffer counts as held until
+the home node looks up its WriteBack or Evict. From then on the node's bit
+may be clear while the copy waits for its Comp, and the copy still answers
+snoops as the requester rules say.
 
 NRU bits and victims
 ~~~~~~~~~~~~~~~~~~~~
