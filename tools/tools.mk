@@ -32,6 +32,11 @@ SYNTH_RUN = $(SYNTH_CMD) SET_W=10 OUT=$(BUILD)/synth && cat $(BUILD)/synth/summa
 SYNTH_SMALL_RUN = $(SYNTH_CMD) SET_W=7 OUT=$(BUILD)/synth_small && \
 	cat $(BUILD)/synth_small/summary.rpt
 
+# The home node at full size against its own constraints
+SYNTH_HN_RUN = $(SYNTH_TOOL) tools/synth.tcl RTL_F=$(HN_RTL_F) SDC=syn/atc_hn.sdc \
+	TOP=atc_hn SET_W=10 THREADS=$(SYNTH_THREADS) OUT=$(BUILD)/synth_hn && \
+	cat $(BUILD)/synth_hn/summary.rpt
+
 # Layout under OpenROAD-flow-scripts, with the router standing in for
 # openroad. The flow's own synthesis is skipped through SYNTH_NETLIST_FILES.
 ROUTER_EXE ?= $(shell command -v $(ROUTER))
