@@ -48,13 +48,13 @@ VL_HN_FLAGS := $(VL_FLAGS) -Idv/hn/model -Idv/hn/tb \
 
 .PHONY: all lint test test-slice test-hn test-long test-verilator test-event \
 	test-hn-verilator test-hn-event test-long-verilator test-long-event check-hn-list \
-	unit elab model synth synth-small pnr equiv gls clean help
+	unit elab model synth synth-small synth-hn pnr equiv gls clean help
 
 all: lint test elab
 
 help:
 	@echo "make lint | test | test-slice | test-hn | test-long | unit | elab | coverage | formal"
-	@echo "     mutants | model | synth | synth-small | pnr | equiv | gls | clean"
+	@echo "     mutants | model | synth | synth-small | synth-hn | pnr | equiv | gls | clean"
 
 # Lint every shipped build with Verilator and slang
 lint:
@@ -160,6 +160,10 @@ synth:
 
 synth-small:
 	$(SYNTH_SMALL_RUN)
+
+# Home node at full size (outside CI)
+synth-hn:
+	$(SYNTH_HN_RUN)
 
 # Layout, equivalence and gate-level sign-off of the 128 KiB build (outside CI)
 # PNR_TOPS names the blocks to lay out, each from syn/config.mk and
