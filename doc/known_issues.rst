@@ -149,9 +149,11 @@ Features not built yet:
 * Top-level tests of protocol errors (unexpected, duplicate or double-dirty
   snoop responses, unexpected CompAck). They are exercised only by the
   snoop unit's and the tracker's unit testbenches.
-* Tests with the slice behind the home node, synthesis and layout of the
-  home node, line and branch coverage of its RTL (``make coverage`` covers
-  the slice only) and formal proofs of its rules.
+* Tests with the slice behind the home node, layout and equivalence checks
+  of the home node, line and branch coverage of its RTL (``make coverage``
+  covers the slice only) and formal proofs of its rules. The full-size home
+  node is synthesized (``make synth-hn``) and meets 2.78 ns by the estimate
+  with 76.9 ps to spare.
 
 Weaknesses:
 

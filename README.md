@@ -79,6 +79,7 @@ proofs that are bounded rather than unbounded, and runs kept outside CI.
 | `make mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv`, each run against its test |
 | `make model` | the two Murphi models of the ordering rules (outside CI) |
 | `make synth` | synthesis of the full-size slice at the ASAP7 slow corner (outside CI) |
+| `make synth-hn` | synthesis of the full-size home node at the ASAP7 slow corner (outside CI) |
 | `make pnr` | layout of the 128 KiB build unit by unit, equivalence of each routed unit and the gate-level run (outside CI) |
 | `make equiv`, `make gls` | the equivalence checks and the gate-level run on their own |
 
@@ -128,16 +129,25 @@ are in `sw/atc_hn_regs.h`.
 | APB registers: status, error log, interrupt, ECC count | built |
 | Per-class tracker quotas and room bits, per-class BIB cap | not built (every room bit is equal) |
 | Filter error injection, event counters | not built |
-| Synthesis, layout, coverage, proofs of the home node; the slice behind it in a test | not done |
+| Synthesis of the full-size home node | done |
+| Layout, equivalence, coverage, proofs of the home node; the slice behind it in a test | not done |
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Cycles added to a ReadShared that needs no snoop (request to AR, plus R to completion) | at most 8 | 8 | `make test` (`hn_perf_latency`) |
 | m_cmp busy, 20,000 cycles of ReadOnce and ReadShared of shared lines, slice at 20 cycles | at least 95% | 100.0% | `make test` (`hn_perf_cmp`) |
 | Allocations a cycle with the filter full, holders answering 10 cycles after the snoop | at least 0.5 | 1.00 | `make test` (`hn_perf_alloc`) |
+| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +76.9 ps (filter RAM read through SECDED correction and tag compare to `s3_hit`) | `make synth-hn` |
+| Worst setup slack before buffering, same run | | -494.4 ps (slice room bits through the write slot pick to the data buffer read) | `make synth-hn` |
+| Cells and area, full size | | 380,524 cells (73,617 registers, 304 register file macros), 124,237 um2 (69,714 um2 of it macros) | `make synth-hn` |
 
-All three figures were measured on the two-bit filter build
+The three test figures were measured on the two-bit filter build
 (`SET_W` 2), in Verilator and in the event simulator, with the same result.
+As for the slice, the slack to quote is the synthesis estimate, which adds
+the buffers, wires and clock tree that layout will bring. The figure before
+buffering is far worse because wide nets such as the room bits' fan-out
+carry no buffers yet. The home node is synthesized against
+`syn/atc_hn.sdc`, which budgets its ports like the slice's.
 The Murphi models of the home node (`make model`) pass; what each leaves
 out is in `doc/models.rst`.
 
@@ -181,7 +191,7 @@ The register maps for software are `sw/atc_slc_regs.h` and
 | Routed netlist equal to its RTL | every routed unit | 11 of 11 proved | `make pnr` (`make equiv`) |
 | `smoke` on the synthesized 128 KiB slice from unknown state, control outputs known after reset | passes | passes, no unknown control output in 1,193 cycles | `make pnr` (`make gls`) |
 
-`make synth`, `make pnr`, `make unit`, `make test-long` and the Murphi
+`make synth`, `make synth-hn`, `make pnr`, `make unit`, `make test-long` and the Murphi
 models run outside CI.
 The last `bash .ci/run` in a clean clone with an empty HOME passed in 36
 minutes at commit 2c3058f. The long runs have since left CI and the proofs
