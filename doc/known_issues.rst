@@ -165,10 +165,11 @@ Weaknesses:
   write errors arrive together in more than about three cycles running,
   further errors are neither logged nor counted, where the specification
   counts every error.
-* Synthesis's elaboration check warns that five reads of 80-entry arrays
-  (in the snoop unit, the memory manager and the data buffer) take a 7-bit
-  index that could pass the last entry. The index never does in operation,
-  but simulation and a netlist would differ there.
+* Synthesis warns that eight reads of 80-entry arrays (four in the snoop
+  unit, two each in the memory manager and the data buffer, five of them
+  also in ``make elab``) take a 7-bit index that could pass the last entry.
+  The index never does in operation, but simulation and a netlist would
+  differ there, and an equivalence check would have to be told so.
 * The Murphi models are cut down to run in under five minutes: the message
   model stops at four requests and two stores per line and has no byte
   strobes, errors, classes or tracker limits, and the pipeline model has
