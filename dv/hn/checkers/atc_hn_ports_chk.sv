@@ -225,6 +225,9 @@ module atc_hn_ports_chk #(
   bit open_req[32][256];
   int open_op[32][256];
   bit ack_owed[64];
+  // CompAcks sent on purpose outside the requester rules, set by the testbench
+  int unsigned crafted_acks = 0;
+  int unsigned crafted_seen;
   int unsigned open_count;
   int unsigned owed_count;
 
@@ -232,6 +235,7 @@ module atc_hn_ports_chk #(
     if (!rst_n) begin
       foreach (open_req[n, t]) open_req[n][t] <= 1'b0;
       foreach (ack_owed[h]) ack_owed[h] <= 1'b0;
+      crafted_seen <= crafted_acks;
       open_count <= 0;
       owed_count <= 0;
     end else begin
@@ -268,9 +272,10 @@ module atc_hn_ports_chk #(
         end
       end
       if (ack_fire) begin
-        if (!ack_owed[s_ack_home_id])
-          $error("ports: CompAck with home ID %0d, which no completion carried", s_ack_home_id);
-        else begin
+        if (!ack_owed[s_ack_home_id]) begin
+          if (crafted_seen < crafted_acks) crafted_seen <= crafted_seen + 1;
+          else $error("ports: CompAck with home ID %0d, which no completion carried", s_ack_home_id);
+        end else begin
           ack_owed[s_ack_home_id] <= 1'b0;
           paid = 1;
         end

@@ -103,4 +103,7 @@ interface atc_hn_if (
   logic         s_apb_pready;
   logic [ 31:0] s_apb_prdata;
   logic         s_apb_pslverr;
+
+  // CompAcks that the testbench sends outside the requester rules
+  int unsigned crafted_acks = 0;
 endinterface

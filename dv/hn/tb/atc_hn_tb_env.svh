@@ -8,6 +8,8 @@ class atc_hn_response;
   bit data_valid;
   bit dirty;
   bit [511:0] data;
+  // Sent on purpose outside the requester rules, so no snoop is owed it
+  bit crafted;
 endclass
 
 // One handshake as the tests look at it afterwards
@@ -190,6 +192,18 @@ class atc_hn_env;
     response.dirty = dirty;
     response.data = data;
     srsp_q.push_back(response);
+  endfunction
+
+  // Messages that no state expects, for the protocol error tests
+  function void inject_response(int src, int id, bit [47:0] addr, int kept, bit data_valid,
+                                bit dirty, bit [511:0] data);
+    push_response(src, id, addr, kept, data_valid, dirty, data);
+    srsp_q[$].crafted = 1;
+  endfunction
+
+  function void inject_ack(int home_id);
+    ack_q.push_back(home_id);
+    vif.crafted_acks++;
   endfunction
 
   function void push_ack(int home_id);
@@ -397,6 +411,10 @@ class atc_hn_env;
     item.state = srsp_cur.data_valid;
     item.error = srsp_cur.dirty;
     if (logging) srsp_log.push_back(item);
+    if (srsp_cur.crafted) begin
+      srsp_cur = null;
+      return;
+    end
     if (!snp_pending[id][srsp_cur.src]) error($sformatf("response of node %0d to snoop %0d not owed", srsp_cur.src, id));
     snp_pending[id][srsp_cur.src] = 1'b0;
     nodes[srsp_cur.src].response_sent(srsp_cur.addr);

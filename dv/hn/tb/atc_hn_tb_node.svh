@@ -54,6 +54,9 @@ class atc_hn_node;
   bit wb_only_for_fills;
   bit drop_after_fill;
   bit store_on_grant;
+  // Misbehaving node: the next answers carry this line as dirty data
+  int dirty_answers;
+  bit [511:0] forged_line;
   bit [47:0] pool[$];
   int classes[$];
 
@@ -301,6 +304,13 @@ class atc_hn_node;
         wbs[wb].gone = 1;
       end
       data = data_valid ? wbs[wb].data : '0;
+    end
+
+    if (dirty_answers > 0) begin
+      dirty_answers--;
+      data_valid = 1;
+      dirty = 1;
+      data = forged_line;
     end
 
     env.push_response(id, snoop.id, addr, kept, data_valid, dirty, data);

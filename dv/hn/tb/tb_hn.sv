@@ -6,6 +6,7 @@ module tb_hn #(
   import atc_hn_tb_pkg::*;
   import atc_hn_tb_tests_pkg::*;
   import atc_hn_tb_cex_tests_pkg::*;
+  import atc_hn_tb_perr_tests_pkg::*;
 
   logic clk = 1'b0;
 
@@ -109,8 +110,11 @@ module tb_hn #(
       .s_apb_pslverr    (bus.s_apb_pslverr)
   );
 
+  // The port checker lets exactly these unexpected CompAcks through
+  always_comb dut.u_ports_chk.crafted_acks = bus.crafted_acks;
+
   atc_hn_env env;
-  atc_hn_cex_tests tests;
+  atc_hn_perr_tests tests;
 
   initial begin
     string name;
