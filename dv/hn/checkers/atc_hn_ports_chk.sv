@@ -226,7 +226,7 @@ module atc_hn_ports_chk #(
   int open_op[32][256];
   bit ack_owed[64];
   // CompAcks sent on purpose outside the requester rules, set by the testbench
-  int unsigned crafted_acks = 0;
+  int unsigned crafted_acks;
   int unsigned crafted_seen;
   int unsigned open_count;
   int unsigned owed_count;
