@@ -146,9 +146,11 @@ Features not built yet:
   (requests by type, filter hits and misses, snoops, back-invalidations,
   dirty responses). The filter's SECDED correction and the uncorrectable
   way are exercised only by the filter pipeline's unit testbench.
-* Top-level tests of protocol errors (unexpected, duplicate or double-dirty
-  snoop responses, unexpected CompAck). They are exercised only by the
-  snoop unit's and the tracker's unit testbenches.
+* A top-level test of ``ERR_SRSP_DIRTY_TWICE``. Every snoop of a unique
+  line has one target, so the ports cannot produce a second dirty response
+  that counts, and only the snoop unit's testbench exercises it. The other
+  protocol errors (unexpected and duplicate snoop responses, dirty data for
+  a Shared line, unexpected CompAcks) are covered by ``hn_protocol_errors``.
 * Tests with the slice behind the home node, synthesis and layout of the
   home node, line and branch coverage of its RTL (``make coverage`` covers
   the slice only) and formal proofs of its rules.

@@ -952,7 +952,11 @@ in a known order. In the other tests the model checks only the global rules:
 * At the end nothing is outstanding and no set holds more than 16 lines.
 
 Responses and CompAcks that the home node must drop can be announced to the
-model (``expect_dropped``). The model has a self-test of its own,
+model (``expect_dropped``). The environment sends such messages with
+``inject_response`` and ``inject_ack``, and a caching node can be told to
+answer its next snoops with a dirty line of our choice (``dirty_answers``).
+The port checker lets through exactly as many unexpected CompAcks as were
+injected. The model has a self-test of its own,
 ``test_hn_ref``.
 
 Checkers
@@ -1107,6 +1111,16 @@ hn_bib_two_frees              Design review H7: a dirty BIB entry's B and a
 hn_reset_mid                  Reset twice in random traffic: outputs and room
                               low in reset, ports closed until READY, READY
                               in time, a request in the first cycle of room
+hn_protocol_errors            Exact mode. Snoop responses with no snoop
+                              outstanding, from a non-target and from a
+                              target that already answered are dropped, and
+                              dirty data from one or two sharers of a Shared
+                              line counts as their answer and is discarded.
+                              CompAcks to a free entry, to an error
+                              completion's entry and a second CompAck are
+                              dropped. Each case checks ERR_INFO, ERR_ADDR,
+                              ERR_COUNT and IRQ_STATUS, the touched request's
+                              completion and data, and a later request
 ============================  ================================================
 
 Every request other than a WriteUnique carries random strobes, and every
@@ -1194,9 +1208,13 @@ Not verified yet
   reaches the corrected and uncorrectable filter paths, ``ECC_CORR`` or
   ``ERR_FILTER_UNCORR``. Only the pipeline unit bench plants errors, by
   writing the filter RAM directly.
-* No top-level test sends a bad snoop response (unexpected, a second dirty
-  response, dirty data for a shared snoop) or an unexpected CompAck. These
-  errors are checked only in the snoop unit and tracker unit benches.
+* ``hn_protocol_errors`` covers every protocol error but
+  ``ERR_SRSP_DIRTY_TWICE``, which the ports cannot reach. A snoop of a line
+  that the filter holds as unique has a single target, so a second dirty
+  response to it is a duplicate and logs ``ERR_SRSP_UNEXPECTED``, and dirty
+  data to a snoop of a Shared line logs ``ERR_SRSP_DIRTY_SHARED``. The
+  second-dirty rule, with the first line kept, is checked only in the snoop
+  unit bench.
 * Coverage of the home node RTL has not been measured. ``make coverage``
   covers the slice only.
 * There are no formal proofs of the home node.
