@@ -12,7 +12,9 @@ TB_F := dv/tb.f
 TEST_LIST := dv/tests/list.txt
 LONG_LIST := dv/tests/long.txt
 KNOWN := doc/known_issues.rst
-EVENT_LIST := $(TEST_LIST)
+EVENT_LONG := dv/tests/event_long.txt
+EVENT_LIST := $(BUILD)/event_list.txt
+LONG_EVENT_LIST := $(BUILD)/long_event_list.txt
 
 # Set counts of the shipped builds: full size and the 128 KiB layout build
 BUILDS := 10 7
@@ -93,7 +95,21 @@ test-verilator: $(BUILD)/vl_7/Vtb_slc $(BUILD)/vl_10/Vtb_slc
 	  --logdir $(BUILD)/logs_vl --jobs $(JOBS) -- \
 	  '$(BUILD)/vl_{setw}/Vtb_slc +TEST={test} {args} +verilator+seed+{seed} +verilator+rand+reset+2'
 
-test-event:
+# The slice tests of EVENT_LONG run in Verilator only in CI, and in the
+# event simulator with the long runs
+$(BUILD)/event_list.txt: $(TEST_LIST) $(EVENT_LONG)
+	@mkdir -p $(@D)
+	@awk 'NR == FNR { sub(/#.*/, ""); if (NF) skip[$$1] = 1; next } \
+	  { line = $$0; sub(/#.*/, "", line); if (split(line, word) == 0 || !(word[1] in skip)) print }' \
+	  $(EVENT_LONG) $(TEST_LIST) > $@
+
+$(BUILD)/long_event_list.txt: $(TEST_LIST) $(EVENT_LONG) $(LONG_LIST)
+	@mkdir -p $(@D)
+	@{ awk 'NR == FNR { sub(/#.*/, ""); if (NF) keep[$$1] = 1; next } \
+	  { line = $$0; sub(/#.*/, "", line); if (split(line, word) > 0 && (word[1] in keep)) print }' \
+	  $(EVENT_LONG) $(TEST_LIST); cat $(LONG_LIST); } > $@
+
+test-event: $(EVENT_LIST)
 	$(PYTHON) dv/run_tests.py --label event --list $(EVENT_LIST) --known $(KNOWN) \
 	  --logdir $(BUILD)/logs_ev --jobs $(JOBS) -- '$(EVENT_SIM_RUN)'
 
@@ -105,8 +121,8 @@ test-long-verilator: $(BUILD)/vl_7/Vtb_slc $(BUILD)/vl_10/Vtb_slc
 	  --logdir $(BUILD)/logs_long_vl --jobs $(JOBS) --timeout $(LONG_TIMEOUT) -- \
 	  '$(BUILD)/vl_{setw}/Vtb_slc +TEST={test} {args} +verilator+seed+{seed} +verilator+rand+reset+2'
 
-test-long-event:
-	$(PYTHON) dv/run_tests.py --label long-event --list $(LONG_LIST) --known $(KNOWN) \
+test-long-event: $(LONG_EVENT_LIST)
+	$(PYTHON) dv/run_tests.py --label long-event --list $(LONG_EVENT_LIST) --known $(KNOWN) \
 	  --logdir $(BUILD)/logs_long_ev --jobs $(JOBS) --timeout $(LONG_TIMEOUT) -- '$(EVENT_SIM_RUN)'
 
 # Home node tests. A missing or empty list fails before anything is built.

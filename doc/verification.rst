@@ -119,9 +119,10 @@ the name only labels a variant, so ``random_multi.few_ids`` runs
 The tests start from a random slice ID and a random reset length, and rely on
 no initial value inside the slice.
 
-CI runs the tests of ``dv/tests/list.txt`` through ``make test``, in
-Verilator and in the event simulator, and the same list again at ``SET_W`` 7
-under ``make coverage``. The mutants take their tests from that list too.
+CI runs the tests of ``dv/tests/list.txt`` through ``make test`` in
+Verilator, and all of them but the 27 of ``dv/tests/event_long.txt`` in the
+event simulator, and the same list again at ``SET_W`` 7 under ``make
+coverage``. ``make test-long`` runs those 27 in the event simulator. The mutants take their tests from that list too.
 The long runs are in ``dv/tests/long.txt`` and run only with ``make
 test-long``: the full-size exact runs, the PDP loops over 24 and 40 lines,
 and the isolation variants at twice the specified load. Every feature they
