@@ -181,7 +181,7 @@ The register maps for software are `sw/atc_slc_regs.h` and
 | Isolation at the specified protected load (a read every 3 cycles, through the room bits), p99 from ARVALID to R, LRU / DRRIP / PDP | at most 16 cycles, equal hit counts | 11 cycles behind a read streamer at MSHR maximum 16 or 30, 9 behind a full-line write streamer, equal hit counts | `make test` (`isolation.*_light`) |
 | Isolation at twice that load (a read every 1.5 cycles) | beyond the specified load | reads wait up to 1,056 cycles for their room bit, p99 126 cycles behind the write streamer (listed) | `make test-long` (`isolation.*`) |
 | RTL line and branch coverage over the test list | at least 90% | 98.3% lines, 99.9% branches, 49 of 49 cover points | `make coverage` |
-| Mutants (deliberate one-line faults, run on copies) | killed or proved equivalent, at most two waived | 48 killed, 1 proved equivalent, 1 waived, of 50 | `make mutants` |
+| Mutants (deliberate one-line faults, run on copies) | killed or proved equivalent, at most two waived | slice: 48 killed, 1 proved equivalent, 1 waived, of 50; home node: 20 killed of 20 | `make mutants` |
 | Formal proofs | pass | front-end order and holding buffer, write-back buffer order (unbounded and depth 9), R, B and class round-robin bounds, sweep handshake, port answers once and in per-ID order (bounded, depth 10 reads and 11 writes, narrowed sizes), a line in at most one way and one MSHR and no reserved victim (bounded, depth 14, and depth 10 with four ways) | `make formal` |
 | Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +124.9 ps (MSHR quota reserve to `alloc_ok`; next, read tracker quota counts to their reserve sum at +136.5 ps) | `make synth` |
 | Cells and area, full size | | 435,681 cells, 512,859 um2 | `make synth` |
@@ -193,11 +193,10 @@ The register maps for software are `sw/atc_slc_regs.h` and
 
 `make synth`, `make synth-hn`, `make pnr`, `make unit`, `make test-long` and the Murphi
 models run outside CI.
-The last `bash .ci/run` in a clean clone with an empty HOME passed in 36
-minutes at commit 2c3058f. The long runs have since left CI and the proofs
-run in parallel. From stage times measured on a shared machine we expect
-about 18 minutes on eight cores and about 70 on two, which no CI run has
-confirmed yet. The synthesis
+The last `bash .ci/run` in a clean clone with an empty HOME, home node
+included, passed in 31 minutes on eight cores at commit c034d25. It kept
+the cores about half busy, some 137 core-minutes in all, so we expect 70 to
+80 minutes on two cores, which has not been run. The synthesis
 slack is the tool's estimate including the buffers, wires and clock tree that
 layout will add; before that repair the worst slack is -700 ps, because
 wide nets carry no buffers yet. The 128 KiB build is laid out unit by unit
