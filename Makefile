@@ -96,18 +96,20 @@ test-verilator: $(BUILD)/vl_7/Vtb_slc $(BUILD)/vl_10/Vtb_slc
 	  '$(BUILD)/vl_{setw}/Vtb_slc +TEST={test} {args} +verilator+seed+{seed} +verilator+rand+reset+2'
 
 # The slice tests of EVENT_LONG run in Verilator only in CI, and in the
-# event simulator with the long runs
+# event simulator with the long runs. LIST_PICK keeps the entries of a list
+# whose name is in EVENT_LONG (KEEP=1) or is not (KEEP=0).
+LIST_PICK = awk -v keep=$(1) 'NR == FNR { sub(/\#.*/, ""); if (NF) named[$$1] = 1; next } \
+	{ line = $$0; sub(/\#.*/, "", line); n = split(line, word); \
+	  if (keep ? (n > 0 && (word[1] in named)) : (n == 0 || !(word[1] in named))) print }' \
+	$(EVENT_LONG) $(TEST_LIST)
+
 $(BUILD)/event_list.txt: $(TEST_LIST) $(EVENT_LONG)
 	@mkdir -p $(@D)
-	@awk 'NR == FNR { sub(/#.*/, ""); if (NF) skip[$$1] = 1; next } \
-	  { line = $$0; sub(/#.*/, "", line); if (split(line, word) == 0 || !(word[1] in skip)) print }' \
-	  $(EVENT_LONG) $(TEST_LIST) > $@
+	@$(call LIST_PICK,0) > $@
 
 $(BUILD)/long_event_list.txt: $(TEST_LIST) $(EVENT_LONG) $(LONG_LIST)
 	@mkdir -p $(@D)
-	@{ awk 'NR == FNR { sub(/#.*/, ""); if (NF) keep[$$1] = 1; next } \
-	  { line = $$0; sub(/#.*/, "", line); if (split(line, word) > 0 && (word[1] in keep)) print }' \
-	  $(EVENT_LONG) $(TEST_LIST); cat $(LONG_LIST); } > $@
+	@{ $(call LIST_PICK,1); cat $(LONG_LIST); } > $@
 
 test-event: $(EVENT_LIST)
 	$(PYTHON) dv/run_tests.py --label event --list $(EVENT_LIST) --known $(KNOWN) \
