@@ -272,16 +272,46 @@ nothing by it.
 Acceptance and room
 ~~~~~~~~~~~~~~~~~~~
 
-An accepted request takes a tracker entry in the cycle of its handshake when
-one is free, and otherwise waits in a two-entry holding buffer, which requests
-leave in arrival order. ``s_req_ready`` is a register, high while the holding
-buffer has a free entry, so it never depends on the request presented in the
-same cycle. If ``s_req_room[c]`` is high in a cycle, a request of class ``c``
-presented in the next cycle is accepted in that cycle. In this release the
-home node has no class quotas, and every room bit equals the others: high when
-the holding buffer will have a free entry in the next cycle, whatever is
-accepted in this one. All room bits are low in reset and until
-``STATUS.READY``.
+``s_req_ready`` is a register, high while the two-entry holding buffer in
+front of the tracker has a free entry, so it never depends on the request
+presented in the same cycle. An accepted request enters a tracker entry in
+the cycle of its handshake when its class may take one and no older request
+of the same class or the same line waits in the holding buffer, so the
+buffer adds no latency. Otherwise it waits in the holding buffer. Each cycle
+the oldest waiting request whose class may take an entry enters one. A
+waiting request may pass an older one of another class unless both are for
+the same line (equal address bits [47:9]), so requests of one line always
+enter the tracker, and are therefore looked up, in arrival order.
+
+Class ``c`` may take a tracker entry while it holds fewer than
+``TRK_QUOTA[c].MAX`` entries and either fewer than ``TRK_QUOTA[c].RESERVE``
+or there are more free entries than the unused reserves of all classes
+together (a class's unused reserve is its RESERVE minus the entries it holds,
+or zero). A request holds its entry from the cycle it enters until the cycle
+after its retire, and a request refused with an error completion holds one
+too. These are the slice's tracker quota rules, so every class can always
+take its reserve.
+
+``s_req_room[c]`` is high in a cycle only when a request of class ``c``
+presented in that cycle, with ``s_req_ready`` high, would enter a tracker
+entry in that cycle. It is a register, computed from the entries held at the
+end of the previous cycle. It is low when class ``c`` may not take an entry,
+and also while any request waits in the holding buffer, because whether a
+new request may pass a waiting one depends on its line. With the buffer
+empty the bit is exact: high when class ``c`` may take an entry. All room
+bits are low in reset and until ``STATUS.READY``.
+
+An interconnect that presents a request only in a cycle in which its class's
+room bit is high never sees ``s_req_ready`` low after ``STATUS.READY``, and
+none of its requests waits in the holding buffer. An interconnect that
+ignores the bits can fill the holding buffer with requests of a class that
+has no room. The channel then stalls until that class frees an entry, and
+requests of other classes wait behind it. For example, with
+``TRK_QUOTA[3].MAX`` = 4 and four requests of class 3 in flight, a fifth
+request of class 3 waits in the holding buffer. A request of class 5 to
+another line presented next enters a tracker entry at its handshake, because
+it may pass the class 3 request. A sixth request of class 3 then fills the
+buffer, and ``s_req_ready`` stays low until a class 3 entry retires.
 
 Snoops and responses
 ~~~~~~~~~~~~~~~~~~~~
@@ -415,9 +445,11 @@ entry still holds the way, which is why the first rule takes an invalid way
 whether or not it is busy. When every way of the set is valid
 and busy, the request waits and looks the filter up again after a
 transaction that holds a way of the set has retired. A valid victim moves to
-the BIB (see Back-invalidation), and when no BIB entry is free the request
-waits instead and looks the filter up again after one is freed. In both cases
-the victim is chosen at the new lookup.
+the BIB (see Back-invalidation), and when the request may not take a BIB
+entry (see Resources) it waits instead and looks the filter up again after
+one is freed. In both cases the victim is chosen at the new lookup. While
+another request holds the way reservation of the set, an allocation waits
+as if every way were busy (see Bounded waits).
 
 With one request at a time no way is ever busy at a lookup, and the victim of
 every allocation follows from the filter and NRU state alone. For example, in
@@ -630,31 +662,77 @@ for every later lookup, including the next cycle's, and a request for it
 waits.
 
 When every way of a set is valid and busy, a request that needs to allocate
-waits as described under NRU bits and victims. Which of several waiting
-requests gets a way first, and whether a later request to the set gets it
-ahead of them, is free.
+waits as described under NRU bits and victims. The way reservation (see
+Bounded waits) decides which waiting request gets a way first.
 
 Resources
 ~~~~~~~~~
 
-* Tracker full. Accepted requests wait in the holding buffer until entries
-  retire, and while it is full ``s_req_ready`` and the room bits are low.
-* BIB full. A request that needs a victim waits and looks the filter up again
-  after a BIB entry is freed. Requests that need no victim go on. Which of
-  several waiting requests gets the freed entry is free.
+* Tracker quota. A request whose class may not take a tracker entry waits
+  in the holding buffer (see Acceptance and room).
+* BIB full. A request that needs a victim waits when no BIB entry is free,
+  or when its class holds ``BIB_QUOTA[c].MAX`` entries, or when it may not
+  take an entry under the BIB reservation below. It looks the filter up
+  again after a BIB entry is freed, and the victim is chosen at that new
+  lookup. Requests that need no victim go on.
 * Slice room. A class without room at the slice holds back only its own
   slice accesses (see Manager port).
 * Backpressure on ``m_snp`` or ``m_cmp`` delays the transactions that wait
   for those channels and nothing is lost.
 
+Class ``c`` may take a BIB entry while it holds fewer than
+``BIB_QUOTA[c].MAX`` entries and either fewer than ``BIB_QUOTA[c].RESERVE``
+or there are more free BIB entries than the unused BIB reserves of all
+classes together, the tracker rule applied to the 16 BIB entries. A BIB
+entry is charged to the class of the request that evicted its line, from the
+cycle after that lookup until the cycle after the entry is freed.
+
 Only the intake waits for free entries. A tracker or BIB entry waits only
 for snoop responses, the slice, the completion channel and CompAck, and the
 requester rules keep each of these independent of new requests. With the
 requester rules kept and a slice that answers every access, no set of
-requests can wait on each other for ever. A request that waits for a way or
-for a BIB entry has no bound on its wait, however: a later request of
-another line can take the way or the entry that its wake-up was for, and in
-the worst case this can repeat for as long as such requests keep coming.
+requests can wait on each other for ever.
+
+Bounded waits
+~~~~~~~~~~~~~
+
+Two reservations keep the wait of a request for a BIB entry or for a way
+bounded, whatever other requests do. Each reservation is held by at most one
+request at a time.
+
+* A request waits for a BIB entry from a lookup that ends with it waiting
+  because of the BIB (full, its class at its maximum or unable to take an
+  entry under the quota rule, or the reservation), until one of its lookups
+  ends active or waiting for its line in the BIB. It waits for a way likewise,
+  from a lookup that ends with it waiting because every way of its set is
+  busy, or because of the way reservation.
+* When a reservation is free and requests wait for its resource, the
+  reservation is given to the oldest of them, in the order in which their
+  requests entered the tracker. The holder is looked up again at once if it
+  is not already in the pipeline.
+* The holder keeps its reservation until one of its own lookups ends active
+  or waiting for its line in the BIB. A lookup that ends with it waiting for
+  the other resource keeps it, so a request that needs a way and a BIB entry
+  never gives up the one while it waits for the other.
+* While the BIB reservation is held, a lookup of another request that needs
+  a BIB entry takes one only when at least two are free, and waits
+  otherwise. The holder takes one when one is free and its class may take
+  it.
+* While the way reservation is held by a request of set ``S``, a lookup of
+  another request that would allocate a way in ``S`` waits, even if a way is
+  free. Lookups that allocate nothing, and lookups of other sets, are not
+  affected.
+
+The holder of the BIB reservation therefore takes an entry at its first
+lookup that starts after a BIB entry is freed while its class may take one,
+and the holder of the way reservation allocates at its first lookup that
+starts after a transaction holding a way of its set has retired (it may then
+wait for a BIB entry, holding both reservations). Because the reservations
+go to the oldest waiting request and younger requests never overtake it, a
+waiting request holds the reservation it needs after at most the requests
+older than it, 63 at the most, have held it. Between the release of a
+reservation and its assignment to the next holder, at most two cycles,
+lookups are not held back by it.
 
 What is free
 ~~~~~~~~~~~~
@@ -747,7 +825,9 @@ Errors
 Every error is logged: ``ERR_COUNT`` counts it, ``IRQ_STATUS.ERROR`` is set,
 and if ``ERR_INFO.VALID`` is clear its code, node, ID and line are captured in
 ``ERR_INFO`` and ``ERR_ADDR`` with VALID set. An error never stops the home
-node.
+node. Errors are never dropped on their way to the log: a slice read error
+and a slice write error in one cycle, or errors of several units in one
+cycle, are each counted in ``ERR_COUNT``, in every cycle.
 
 Request errors
 ~~~~~~~~~~~~~~
@@ -803,7 +883,17 @@ the lookup, the corrected row is written back, ``ECC_CORR`` counts one, and
 ``IRQ_STATUS.ECC_CORR`` is set. An uncorrectable way is logged as
 ``ERR_FILTER_UNCORR`` and treated as invalid. The coherence of the line it
 held is then lost, and software must reset the home node, the requesters and
-the slice.
+the slice. ``ECC_UNCORR`` counts the lookups that found an uncorrectable way.
+The row is written back with the bad ways invalid.
+
+Errors can be injected for test through ``FILTER_INJECT``. A lookup writes
+its filter row when it changes an entry of the set or writes back a
+corrected row. The next row so written after ``SINGLE`` or ``DOUBLE`` is set
+stores way ``WAY`` with data bit 0 of its 64-bit word flipped (``SINGLE``)
+or data bits 0 and 1 flipped (``DOUBLE``, which wins when both are set), and
+both bits clear in the same cycle. The next lookup of that set then finds a
+correctable or an uncorrectable way, whether the way is valid or not. Data
+bit 0 is bit 0 of the entry's tag. The init sweep never injects.
 
 Error codes
 ~~~~~~~~~~~
@@ -889,6 +979,38 @@ access completes with PREADY high in its access phase (no wait states).
 | 0x040  | ECC_CORR     | RW     | 0          | corrected filter rows,        |
 |        |              |        |            | saturating (a write clears)   |
 +--------+--------------+--------+------------+-------------------------------+
+| 0x044  | FILTER_INJEC | RW     | 0          | [0] SINGLE, [1] DOUBLE, [7:4] |
+|        | T            |        |            | WAY. SINGLE and DOUBLE clear  |
+|        |              |        |            | when used                     |
++--------+--------------+--------+------------+-------------------------------+
+| 0x048  | ECC_UNCORR   | RW     | 0          | lookups that found an         |
+|        |              |        |            | uncorrectable way, saturating |
+|        |              |        |            | (a write clears)              |
++--------+--------------+--------+------------+-------------------------------+
+| 0x080  | REQ[k]       | RW     | 0          | requests of opcode k (0 to 7) |
+| + 4k   |              |        |            | accepted on s_req, saturating |
+|        |              |        |            | (a write clears)              |
++--------+--------------+--------+------------+-------------------------------+
+| 0x0A0  | FILTER_HIT   | RW     | 0          | lookups that ended active and |
+|        |              |        |            | found the line in the filter  |
++--------+--------------+--------+------------+-------------------------------+
+| 0x0A4  | FILTER_MISS  | RW     | 0          | lookups that ended active and |
+|        |              |        |            | did not find it               |
++--------+--------------+--------+------------+-------------------------------+
+| 0x0A8  | SNOOP        | RW     | 0          | snoop messages sent on m_snp  |
++--------+--------------+--------+------------+-------------------------------+
+| 0x0AC  | BACK_INV     | RW     | 0          | filter entries evicted to the |
+|        |              |        |            | BIB                           |
++--------+--------------+--------+------------+-------------------------------+
+| 0x0B0  | DIRTY_RSP    | RW     | 0          | snoop responses counted as    |
+|        |              |        |            | answers that carry dirty data |
++--------+--------------+--------+------------+-------------------------------+
+| 0x100  | TRK_QUOTA[c] | RW     | see notes  | [6:0] RESERVE (reset 1),      |
+| + 4c   |              |        |            | [14:8] MAX (reset 64)         |
++--------+--------------+--------+------------+-------------------------------+
+| 0x140  | BIB_QUOTA[c] | RW     | see notes  | [4:0] RESERVE (reset 0),      |
+| + 4c   |              |        |            | [12:8] MAX (reset 16)         |
++--------+--------------+--------+------------+-------------------------------+
 
 Notes on the registers:
 
@@ -909,6 +1031,24 @@ Notes on the registers:
 * When several errors occur in one cycle, ``ERR_COUNT`` counts each, and which
   of them the log captures is free.
 * The APB port serves accesses during the init sweep.
+* The event counters (``REQ``, ``FILTER_HIT`` to ``DIRTY_RSP``, and
+  ``ECC_CORR`` and ``ECC_UNCORR``) are exact once the home node is idle. A
+  lookup that ends waiting counts in neither ``FILTER_HIT`` nor
+  ``FILTER_MISS``, so every request that is not refused counts exactly once
+  in one of them, at the lookup that makes it active. ``SNOOP`` counts
+  handshakes on ``m_snp``, of tracker and BIB snoops alike. ``DIRTY_RSP``
+  counts responses with ``s_srsp_data_valid`` and ``s_srsp_dirty`` that
+  count as an answer, also those logged as ``ERR_SRSP_DIRTY_SHARED`` or
+  ``ERR_SRSP_DIRTY_TWICE``.
+* ``TRK_QUOTA`` follows the slice's ``RD_QUOTA`` rules for the 64 tracker
+  entries: a write that would make MAX zero or larger than 64, RESERVE larger
+  than MAX, or the sum of all RESERVE fields larger than 63 is refused with
+  PSLVERR and changes nothing. ``BIB_QUOTA`` follows them for the 16 BIB
+  entries, with MAX at most 16 and the sum of all RESERVE fields at most 15.
+  A new quota applies, and the room bits follow it, from the fourth cycle
+  after the write's access phase, and requests or lookups in the three cycles
+  before may be judged by either quota. A class that holds more entries than
+  a lowered MAX keeps them and takes no new one until it is below.
 
 Performance
 -----------
@@ -946,14 +1086,37 @@ snoop response, one R and one B a cycle.
 |               | as above.                          |                        |
 +---------------+------------------------------------+------------------------+
 
+One class must not take another's latency. The isolation figure is measured
+with two classes and the interconnect following the room bits. The streaming
+class sends ReadUnique of new lines whenever its room bit is high, with
+``TRK_QUOTA.MAX`` 32, into a full filter, so that every request allocates,
+evicts a line held by another node and back-invalidates it. Snooped nodes
+answer 10 cycles after the snoop handshake. The protected class, with
+``TRK_QUOTA.RESERVE`` 8 and ``BIB_QUOTA.RESERVE`` 2, sends ReadShared of
+lines that the filter holds as Shared (no snoop, no allocation), one in four
+cycles on average. The slice answers each read 20 cycles after its AR
+handshake, with ARREADY, AWREADY, WREADY and ``m_cmp_ready`` high.
+
++---------------+------------------------------------+------------------------+
+| Figure        | Conditions                         | Target                 |
++===============+====================================+========================+
+| Isolation     | As above, 20,000 cycles            | 99th percentile of the |
+|               |                                    | protected class's      |
+|               |                                    | cycles from ``s_req``  |
+|               |                                    | handshake to ``m_cmp`` |
+|               |                                    | handshake at most 36,  |
+|               |                                    | and as many            |
+|               |                                    | completions as it gets |
+|               |                                    | without the streamer   |
++---------------+------------------------------------+------------------------+
+
+The bound is the unloaded path (6 cycles to the AR, the slice's 20, and 2
+from the R to the completion) plus 8 cycles of arbitration. The issue
+arbiter serves the two classes in turn. The AR and completion channels
+serve one request a cycle, and the streamer's reads and completions become
+ready at most one a cycle, because its lookups do, so neither channel
+builds a queue of the streamer's requests in front of a protected one.
+
 The latency target splits as 6 cycles from the request handshake to the AR
 and 2 from the R beat to the completion. The BIB is sized for the allocation
 figure, because each evicted entry is held for about one snoop round trip.
-
-Not in this release
--------------------
-
-Per-class tracker quotas and per-class BIB caps are not built, so every room
-bit is equal and any class may fill the tracker and the BIB. Filter errors
-cannot be injected, so the filter ECC paths cannot be exercised from the
-ports. The home node has no event counters.

@@ -181,6 +181,49 @@ the completion unit reads the line from the data buffer, and it reports
 An ``s_ack`` handshake gives ``ack_valid`` and ``ack_idx``, and the tracker
 checks that the entry expects it.
 
+Quotas, reservations, counters and injection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These signals join the units for the class quotas, the bounded waits, the
+event counters and filter error injection.
+
+=====================  ===========  ==========================================
+Signal                 From, to     Meaning
+=====================  ===========  ==========================================
+``ret_valid``,         tracker,     an entry retires in this cycle (one a
+``ret_idx``            intake       cycle), which releases its tracker quota
+``cfg_trk_reserve``,   registers,   ``TRK_QUOTA`` fields, 7 bits a class
+``cfg_trk_max``        intake
+``cfg_bib_reserve``,   registers,   ``BIB_QUOTA`` fields, 5 bits a class
+``cfg_bib_max``        BIB
+``bib_may_take``       BIB, pipe    per class, registered: the class may
+                                    take a BIB entry in this cycle
+``bib_free_count``     BIB, pipe    free BIB entries in this cycle, counting
+                                    the previous cycle's allocation
+``resv_bib_valid``,    tracker,     holder of the BIB reservation
+``resv_bib_idx``       pipe
+``resv_set_valid``,    tracker,     holder of the way reservation and its set
+``resv_set_idx``,      pipe
+``resv_set``
+``inj_single``,        registers,   ``FILTER_INJECT`` fields
+``inj_double``,        pipe
+``inj_way``
+``inj_used``           pipe,        the injection was applied (clears
+                       registers    ``SINGLE`` and ``DOUBLE``)
+``ev_req_valid``,      intake,      ``s_req`` handshake and its opcode
+``ev_req_op``          registers
+``ev_hit``,            pipe,        a lookup ended active and found, or did
+``ev_miss``            registers    not find, its line
+``ev_dirty_rsp``       snoop unit,  a counted response carried dirty data
+                       registers
+``mem_rd_err_*``,      memory       a slice read error and a slice write
+``mem_wr_err_*``       manager,     error, each with its own record, so that
+                       registers    both of one cycle are logged and counted
+=====================  ===========  ==========================================
+
+``SNOOP`` counts the ``m_snp`` handshake and ``BACK_INV`` counts
+``bib_alloc_valid``, both wired at the top.
+
 Tracker
 -------
 

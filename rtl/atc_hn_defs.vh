@@ -33,6 +33,10 @@ localparam HN_SLOTS = 80;
 localparam HN_SID_W = 7;
 localparam [HN_SID_W-1:0] HN_BIB_BASE = 7'd64;
 
+// Quota fields of a class: tracker and BIB
+localparam HN_TRK_Q_W = 7;
+localparam HN_BIB_Q_W = 5;
+
 // Snoop filter geometry. A way holds {valid, unique, presence, tag} in the
 // low bits of one 64-bit SECDED word; TAG_W is HN_LADDR_W - SET_W.
 localparam HN_WAYS = 16;
