@@ -246,6 +246,32 @@ module atc_hn #(
   wire                    pipe_err_valid;
   wire [HN_ERR_REC_W-1:0] pipe_err_rec;
   wire                    ecc_corr_valid;
+  wire                    mem_wr_err_valid;
+  wire [HN_ERR_REC_W-1:0] mem_wr_err_rec;
+
+  // Quotas, reservations, injection and counter events
+  wire [ HN_CLASSES*HN_TRK_Q_W-1:0] cfg_trk_reserve;
+  wire [ HN_CLASSES*HN_TRK_Q_W-1:0] cfg_trk_max;
+  wire [ HN_CLASSES*HN_BIB_Q_W-1:0] cfg_bib_reserve;
+  wire [ HN_CLASSES*HN_BIB_Q_W-1:0] cfg_bib_max;
+  wire                              ret_valid;
+  wire [              HN_TRK_W-1:0] ret_idx;
+  wire [            HN_CLASSES-1:0] bib_may_take;
+  wire [                HN_BIB_W:0] bib_free_count;
+  wire                              resv_bib_valid;
+  wire [              HN_TRK_W-1:0] resv_bib_idx;
+  wire                              resv_set_valid;
+  wire [              HN_TRK_W-1:0] resv_set_idx;
+  wire [                 SET_W-1:0] resv_set;
+  wire                              inj_single;
+  wire                              inj_double;
+  wire [              HN_WAY_W-1:0] inj_way;
+  wire                              inj_used;
+  wire                              ev_req_valid;
+  wire [           HN_REQ_OP_W-1:0] ev_req_op;
+  wire                              ev_hit;
+  wire                              ev_miss;
+  wire                              ev_dirty_rsp;
   wire                    trk_idle;
   wire                    bib_idle;
   wire                    snp_idle;
@@ -282,7 +308,13 @@ module atc_hn #(
       .dbuf_wr_data   (dbuf_in_wr_data),
       .dbuf_wr_strb   (dbuf_in_wr_strb),
       .err_valid      (intake_err_valid),
-      .err_rec        (intake_err_rec)
+      .err_rec        (intake_err_rec),
+      .cfg_trk_reserve(cfg_trk_reserve),
+      .cfg_trk_max    (cfg_trk_max),
+      .ret_valid      (ret_valid),
+      .ret_idx        (ret_idx),
+      .ev_req_valid   (ev_req_valid),
+      .ev_req_op      (ev_req_op)
   );
 
   // Tracker
@@ -351,7 +383,14 @@ module atc_hn #(
       .ack_idx       (ack_idx),
       .idle          (trk_idle),
       .err_valid     (trk_err_valid),
-      .err_rec       (trk_err_rec)
+      .err_rec       (trk_err_rec),
+      .ret_valid     (ret_valid),
+      .ret_idx       (ret_idx),
+      .resv_bib_valid(resv_bib_valid),
+      .resv_bib_idx  (resv_bib_idx),
+      .resv_set_valid(resv_set_valid),
+      .resv_set_idx  (resv_set_idx),
+      .resv_set      (resv_set)
   );
 
   // Snoop filter pipeline
@@ -391,7 +430,20 @@ module atc_hn #(
       .snp_req_unique (snp_req_unique),
       .ecc_corr_valid (ecc_corr_valid),
       .err_valid      (pipe_err_valid),
-      .err_rec        (pipe_err_rec)
+      .err_rec        (pipe_err_rec),
+      .bib_may_take   (bib_may_take),
+      .bib_free_count (bib_free_count),
+      .resv_bib_valid (resv_bib_valid),
+      .resv_bib_idx   (resv_bib_idx),
+      .resv_set_valid (resv_set_valid),
+      .resv_set_idx   (resv_set_idx),
+      .resv_set       (resv_set),
+      .inj_single     (inj_single),
+      .inj_double     (inj_double),
+      .inj_way        (inj_way),
+      .inj_used       (inj_used),
+      .ev_hit         (ev_hit),
+      .ev_miss        (ev_miss)
   );
 
   // Back-invalidation buffer
@@ -420,7 +472,11 @@ module atc_hn #(
       .wr_done_err   (wr_done_err),
       .free_valid    (bib_free_valid),
       .free_idx      (bib_free_idx),
-      .idle          (bib_idle)
+      .idle          (bib_idle),
+      .cfg_bib_reserve(cfg_bib_reserve),
+      .cfg_bib_max   (cfg_bib_max),
+      .may_take      (bib_may_take),
+      .free_count    (bib_free_count)
   );
 
   // Snoop unit
@@ -458,7 +514,8 @@ module atc_hn #(
       .done_dirty       (snp_done_dirty),
       .idle             (snp_idle),
       .err_valid        (snp_err_valid),
-      .err_rec          (snp_err_rec)
+      .err_rec          (snp_err_rec),
+      .ev_dirty_rsp     (ev_dirty_rsp)
   );
 
   // Memory manager
@@ -537,7 +594,9 @@ module atc_hn #(
       .m_axi_awroom (m_axi_awroom),
       .idle         (mem_idle),
       .err_valid    (mem_err_valid),
-      .err_rec      (mem_err_rec)
+      .err_rec      (mem_err_rec),
+      .wr_err_valid (mem_wr_err_valid),
+      .wr_err_rec   (mem_wr_err_rec)
   );
 
   // Completion unit
@@ -623,7 +682,24 @@ module atc_hn #(
       .mem_err_rec     (mem_err_rec),
       .pipe_err_valid  (pipe_err_valid),
       .pipe_err_rec    (pipe_err_rec),
-      .ecc_corr_valid  (ecc_corr_valid)
+      .ecc_corr_valid  (ecc_corr_valid),
+      .mem_wr_err_valid(mem_wr_err_valid),
+      .mem_wr_err_rec  (mem_wr_err_rec),
+      .ev_req_valid    (ev_req_valid),
+      .ev_req_op       (ev_req_op),
+      .ev_hit          (ev_hit),
+      .ev_miss         (ev_miss),
+      .ev_snoop        (m_snp_valid && m_snp_ready),
+      .ev_backinv      (bib_alloc_valid),
+      .ev_dirty_rsp    (ev_dirty_rsp),
+      .inj_used        (inj_used),
+      .inj_single      (inj_single),
+      .inj_double      (inj_double),
+      .inj_way         (inj_way),
+      .cfg_trk_reserve (cfg_trk_reserve),
+      .cfg_trk_max     (cfg_trk_max),
+      .cfg_bib_reserve (cfg_bib_reserve),
+      .cfg_bib_max     (cfg_bib_max)
   );
 
 endmodule

@@ -37,7 +37,15 @@ module atc_hn_bib (
 
     output wire       free_valid,
     output wire [3:0] free_idx,
-    output wire       idle
+    output wire       idle,
+
+    // BIB quota
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [79:0] cfg_bib_reserve,
+    input  wire [79:0] cfg_bib_max,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [15:0] may_take,
+    output wire [ 4:0] free_count
 );
 
   // Only part of the shared constants is used here
@@ -216,5 +224,10 @@ module atc_hn_bib (
       cls_reg[i]   <= cls_next[i];
     end
   end
+
+  // BIB quota, not built yet
+  assign may_take = {16{1'b1}};
+  assign free_count = 5'd0;
+
 
 endmodule

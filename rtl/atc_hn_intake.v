@@ -46,7 +46,19 @@ module atc_hn_intake (
 
     // Error log
     output wire        err_valid,
-    output wire [55:0] err_rec
+    output wire [55:0] err_rec,
+
+    // Tracker quota
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [111:0] cfg_trk_reserve,
+    input wire [111:0] cfg_trk_max,
+    input wire         ret_valid,
+    input wire [  5:0] ret_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Request event for the counters
+    output wire       ev_req_valid,
+    output wire [2:0] ev_req_op
 );
 
   `include "atc_hn_defs.vh"
@@ -213,5 +225,10 @@ module atc_hn_intake (
 
   assign err_valid = err_valid_reg;
   assign err_rec   = err_rec_reg;
+
+  // Request event
+  assign ev_req_valid = s_req_valid && s_req_ready;
+  assign ev_req_op = s_req_opcode;
+
 
 endmodule

@@ -104,7 +104,11 @@ module atc_hn_memif (
 
     output wire        idle,
     output wire        err_valid,
-    output wire [55:0] err_rec
+    output wire [55:0] err_rec,
+
+    // Slice write errors, apart from the read errors on err_*
+    output wire        wr_err_valid,
+    output wire [55:0] wr_err_rec
 );
 
   `include "atc_hn_defs.vh"
@@ -566,5 +570,10 @@ module atc_hn_memif (
 
   assign idle = !(|rd_wait_reg) && !(|rd_out_reg) && !(|wr_wait_reg) && !(|wr_out_reg) &&
       wq_empty && !m_axi_wvalid && (eq_count_reg == {(EQ_W + 1) {1'b0}}) && !err_valid_reg;
+
+  // Write error port, not built yet
+  assign wr_err_valid = 1'b0;
+  assign wr_err_rec = 56'd0;
+
 
 endmodule

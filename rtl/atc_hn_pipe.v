@@ -51,7 +51,28 @@ module atc_hn_pipe #(
 
     output wire        ecc_corr_valid,
     output wire        err_valid,
-    output wire [55:0] err_rec
+    output wire [55:0] err_rec,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // BIB quota and reservations
+    input wire [     15:0] bib_may_take,
+    input wire [      4:0] bib_free_count,
+    input wire             resv_bib_valid,
+    input wire [      5:0] resv_bib_idx,
+    input wire             resv_set_valid,
+    input wire [      5:0] resv_set_idx,
+    input wire [SET_W-1:0] resv_set,
+
+    // Error injection
+    input  wire       inj_single,
+    input  wire       inj_double,
+    input  wire [3:0] inj_way,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire       inj_used,
+
+    // Lookup events for the counters
+    output wire ev_hit,
+    output wire ev_miss
 );
 
   // Only part of the shared constants is used here
@@ -639,5 +660,11 @@ module atc_hn_pipe #(
     prev_victim_laddr_reg <= prev_victim_laddr_next;
     prev_victim_idx_reg <= prev_victim_idx_next;
   end
+
+  // Injection and lookup events, not built yet
+  assign inj_used = 1'b0;
+  assign ev_hit = 1'b0;
+  assign ev_miss = 1'b0;
+
 
 endmodule

@@ -42,7 +42,34 @@ module atc_hn_regs #(
     input wire [55:0] mem_err_rec,
     input wire        pipe_err_valid,
     input wire [55:0] pipe_err_rec,
-    input wire        ecc_corr_valid
+    input wire        ecc_corr_valid,
+
+    // Second error port of the memory manager
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire        mem_wr_err_valid,
+    input wire [55:0] mem_wr_err_rec,
+
+    // Counter events
+    input wire       ev_req_valid,
+    input wire [2:0] ev_req_op,
+    input wire       ev_hit,
+    input wire       ev_miss,
+    input wire       ev_snoop,
+    input wire       ev_backinv,
+    input wire       ev_dirty_rsp,
+
+    // Error injection
+    input  wire       inj_used,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire       inj_single,
+    output wire       inj_double,
+    output wire [3:0] inj_way,
+
+    // Quotas
+    output wire [111:0] cfg_trk_reserve,
+    output wire [111:0] cfg_trk_max,
+    output wire [ 79:0] cfg_bib_reserve,
+    output wire [ 79:0] cfg_bib_max
 );
 
   `include "atc_hn_defs.vh"
@@ -277,5 +304,15 @@ module atc_hn_regs #(
   end
 
   assign irq = rst_n & (|(irq_status_reg & irq_mask_reg));
+
+  // Quota, counter and injection registers, not built yet
+  assign inj_single = 1'b0;
+  assign inj_double = 1'b0;
+  assign inj_way = 4'd0;
+  assign cfg_trk_reserve = {16{7'd1}};
+  assign cfg_trk_max = {16{7'd64}};
+  assign cfg_bib_reserve = {16{5'd0}};
+  assign cfg_bib_max = {16{5'd16}};
+
 
 endmodule

@@ -53,7 +53,10 @@ module atc_hn_snoop (
 
     output wire        idle,
     output wire        err_valid,
-    output wire [55:0] err_rec
+    output wire [55:0] err_rec,
+
+    // Counted response with dirty data
+    output wire ev_dirty_rsp
 );
 
   `include "atc_hn_defs.vh"
@@ -318,5 +321,9 @@ module atc_hn_snoop (
   assign err_valid = err_valid_reg;
   assign err_rec = err_rec_reg;
   assign idle = (busy_count_reg == {CNT_W{1'b0}}) && !rsp_valid_reg && !done_valid_reg;
+
+  // Dirty response event, not built yet
+  assign ev_dirty_rsp = 1'b0;
+
 
 endmodule

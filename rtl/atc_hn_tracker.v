@@ -90,7 +90,18 @@ module atc_hn_tracker #(
 
     output wire        idle,
     output wire        err_valid,
-    output wire [55:0] err_rec
+    output wire [55:0] err_rec,
+
+    // Retire event for the tracker quota
+    output wire       ret_valid,
+    output wire [5:0] ret_idx,
+
+    // Reservations of a BIB entry and of a way
+    output wire             resv_bib_valid,
+    output wire [      5:0] resv_bib_idx,
+    output wire             resv_set_valid,
+    output wire [      5:0] resv_set_idx,
+    output wire [SET_W-1:0] resv_set
 );
 
   `include "atc_hn_defs.vh"
@@ -713,5 +724,15 @@ module atc_hn_tracker #(
       end
     end
   end
+
+  // Reservations, not built yet
+  assign ret_valid = 1'b0;
+  assign ret_idx = 6'd0;
+  assign resv_bib_valid = 1'b0;
+  assign resv_bib_idx = 6'd0;
+  assign resv_set_valid = 1'b0;
+  assign resv_set_idx = 6'd0;
+  assign resv_set = {SET_W{1'b0}};
+
 
 endmodule
