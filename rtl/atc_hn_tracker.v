@@ -725,9 +725,11 @@ module atc_hn_tracker #(
     end
   end
 
+  // Retire event for the tracker quota
+  assign ret_valid = retire_valid;
+  assign ret_idx = retire_idx;
+
   // Reservations, not built yet
-  assign ret_valid = 1'b0;
-  assign ret_idx = 6'd0;
   assign resv_bib_valid = 1'b0;
   assign resv_bib_idx = 6'd0;
   assign resv_set_valid = 1'b0;
