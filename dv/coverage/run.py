@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
-"""Run the test list with coverage on, merge the data and check the targets."""
+"""Run a block's test list with coverage on, merge the data and check the targets."""
 
 import argparse
 import collections
+import fnmatch
 import glob
 import os
 import re
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 RUNNER = os.path.join(HERE, "..", "run_tests.py")
@@ -52,7 +54,7 @@ def read_exclusions(path):
     """Lines of the form 'file:line reason' or 'file:/regex/ reason'."""
     rules = []
     if not os.path.exists(path):
-        return rules
+        raise ValueError(f"{path}: exclusion list not found")
     with open(path) as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.strip()
@@ -69,12 +71,15 @@ def read_exclusions(path):
     return rules
 
 
-def excluded_lines(rules, rtl_files):
-    """Map of file to {line: reason}."""
+def excluded_lines(rules, counted):
+    """Map of file to {line: reason}, for the files this block counts. A rule
+    for a file of the other block is left to that block."""
     result = collections.defaultdict(dict)
     for name, where, reason in rules:
-        if name not in rtl_files:
-            raise ValueError(f"exclusion names {name}, which is not in the build")
+        if not os.path.isfile(name):
+            raise ValueError(f"exclusion names {name}, which does not exist")
+        if name not in counted:
+            continue
         if isinstance(where, int):
             result[name][where] = reason
             continue
@@ -99,23 +104,47 @@ def rtl_files_of(listing):
     return files
 
 
+def line_ranges(lines):
+    """Sorted line numbers as 'a-b,c'."""
+    pieces = []
+    for number in sorted(lines):
+        if pieces and number == pieces[-1][1] + 1:
+            pieces[-1][1] = number
+        else:
+            pieces.append([number, number])
+    return ",".join(str(a) if a == b else f"{a}-{b}" for a, b in pieces)
+
+
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", required=True, help="name in the output")
     parser.add_argument("--list", required=True)
     parser.add_argument("--known", default="")
     parser.add_argument("--rtl-f", required=True)
+    parser.add_argument("--count", default="rtl/*.v",
+                        help="files of the list that count, as a pattern")
+    parser.add_argument("--skip", default="",
+                        help="files of another block, as a pattern")
+    parser.add_argument("--cover-source", required=True,
+                        help="file name of the block's cover points")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--sim", required=True, help="simulator binary, {setw} replaced")
     parser.add_argument("--builds", default="", help="SET_W builds to run, all when empty")
+    parser.add_argument("--default-setw", default="7", help="SET_W build of a test without @N")
     parser.add_argument("--no-run", action="store_true", help="only merge existing data")
     opts = parser.parse_args()
 
+    began = time.time()
     data_dir = os.path.join(opts.out, "data")
     os.makedirs(data_dir, exist_ok=True)
     problems = []
+    report = []
+
+    def say(text=""):
+        report.append(text)
 
     # Tests
     if not opts.no_run:
@@ -123,22 +152,35 @@ def main():
             os.remove(old)
         command = (f"{opts.sim} +TEST={{test}} {{args}} +verilator+seed+{{seed}} "
                    f"+verilator+rand+reset+2 +verilator+coverage+file+{data_dir}/{{test}}.dat")
-        runner = [sys.executable, RUNNER, "--label", "coverage", "--list", opts.list,
+        runner = [sys.executable, RUNNER, "--label", f"coverage {opts.block}", "--list", opts.list,
                   "--known", opts.known, "--logdir", os.path.join(opts.out, "logs"),
-                  "--jobs", str(opts.jobs), "--builds", opts.builds, "--", command]
-        if subprocess.call(runner) != 0:
+                  "--jobs", str(opts.jobs), "--builds", opts.builds,
+                  "--default-setw", opts.default_setw, "--", command]
+        # Captured, so that a parallel make prints each block in one piece
+        result = subprocess.run(runner, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        say(result.stdout.rstrip("\n"))
+        if result.returncode != 0:
             problems.append("tests failed under coverage")
 
     # Merge
     data_files = sorted(glob.glob(os.path.join(data_dir, "*.dat")))
     if not data_files:
-        print("coverage: no coverage data written")
+        print("\n".join(report))
+        print(f"coverage {opts.block}: FAILED: no coverage data written")
         return 1
     merged = os.path.join(opts.out, "merged.dat")
     subprocess.check_call(["verilator_coverage", "--write", merged] + data_files)
 
     rtl_files = [f for f in rtl_files_of(opts.rtl_f) if f.endswith(".v")]
-    exclusions = excluded_lines(read_exclusions(opts.exclusions), set(rtl_files))
+    def ours(name):
+        return fnmatch.fnmatch(name, opts.count) and not (opts.skip and fnmatch.fnmatch(name, opts.skip))
+
+    counted = [f for f in rtl_files if ours(f)]
+    if not counted:
+        print("\n".join(report))
+        print(f"coverage {opts.block}: FAILED: no file of {opts.rtl_f} matches {opts.count}")
+        return 1
+    exclusions = excluded_lines(read_exclusions(opts.exclusions), set(counted))
 
     # Per-file lines and branches
     lines_hit = collections.defaultdict(dict)
@@ -147,11 +189,13 @@ def main():
     for fields, count in read_points(merged):
         name = fields["f"]
         kind = fields["t"]
-        if kind == "user" and name.endswith("atc_cover.sv"):
-            label = fields.get("o", "")
+        if os.path.basename(name) == opts.cover_source and kind in ("user", "covergroup"):
+            # Cover statements are named by their label, covergroup bins by
+            # their path in the group
+            label = fields.get("o", "") if kind == "user" else fields.get("h", "")
             covers[label] = covers.get(label, 0) + count
             continue
-        if name not in rtl_files:
+        if name not in counted:
             continue
         if kind == "line":
             for line in span_lines(fields):
@@ -160,10 +204,11 @@ def main():
             key = (fields["l"], fields.get("n", ""), fields.get("o", ""))
             branches[name][key] = branches[name].get(key, 0) + count
 
-    print()
-    print(f"{'file':28s} {'lines':>15s} {'branches':>15s}")
+    say()
+    say(f"{'file':28s} {'lines':>15s} {'branches':>15s}")
     total = collections.Counter()
-    for name in rtl_files:
+    uncovered = []
+    for name in counted:
         skip = exclusions.get(name, {})
         line_points = {k: v for k, v in lines_hit[name].items() if k not in skip}
         branch_points = {k: v for k, v in branches[name].items() if int(k[0]) not in skip}
@@ -174,9 +219,9 @@ def main():
                 procedural = re.search(r"\balways\b", handle.read())
             if procedural:
                 problems.append(f"{name}: no line or branch data")
-                print(f"{name:28s} {'no data':>15s}")
+                say(f"{name:28s} {'no data':>15s}")
             else:
-                print(f"{name:28s} {'no procedural code':>31s}")
+                say(f"{name:28s} {'no procedural code':>31s}")
             continue
         line_cov = sum(1 for v in line_points.values() if v)
         branch_cov = sum(1 for v in branch_points.values() if v)
@@ -184,16 +229,22 @@ def main():
         total["lines_hit"] += line_cov
         total["branches"] += len(branch_points)
         total["branches_hit"] += branch_cov
+        missed_lines = [k for k, v in line_points.items() if not v]
+        missed_branches = sorted({int(k[0]) for k, v in branch_points.items() if not v})
+        if missed_lines:
+            uncovered.append(f"{name} lines {line_ranges(missed_lines)}")
+        if missed_branches:
+            uncovered.append(f"{name} branches at lines {line_ranges(missed_branches)}")
 
         def pct(hit, count):
             return f"{hit}/{count} {100.0 * hit / count:5.1f}%" if count else "-"
 
-        print(f"{name:28s} {pct(line_cov, len(line_points)):>15s} "
-              f"{pct(branch_cov, len(branch_points)):>15s}")
+        say(f"{name:28s} {pct(line_cov, len(line_points)):>15s} "
+            f"{pct(branch_cov, len(branch_points)):>15s}")
 
-    for name in sorted(glob.glob("rtl/*.v")):
-        if name not in rtl_files:
-            print(f"{name:28s} not in the build, not counted")
+    for name in sorted(glob.glob(opts.count)):
+        if ours(name) and name not in rtl_files:
+            say(f"{name:28s} not in the build, not counted")
 
     if not total["lines"] or not total["branches"]:
         problems.append("no line or no branch points found")
@@ -201,19 +252,24 @@ def main():
     else:
         line_pct = 100.0 * total["lines_hit"] / total["lines"]
         branch_pct = 100.0 * total["branches_hit"] / total["branches"]
-    print(f"{'total':28s} {total['lines_hit']}/{total['lines']} {line_pct:5.1f}%"
-          f"  {total['branches_hit']}/{total['branches']} {branch_pct:5.1f}%")
+    say(f"{'total':28s} {total['lines_hit']}/{total['lines']} {line_pct:5.1f}%"
+        f"  {total['branches_hit']}/{total['branches']} {branch_pct:5.1f}%")
     excluded = sum(len(v) for v in exclusions.values())
-    print(f"coverage: {excluded} lines excluded by {opts.exclusions}")
+    say(f"coverage {opts.block}: {excluded} lines excluded by {opts.exclusions}")
+    uncovered_file = os.path.join(opts.out, "uncovered.txt")
+    with open(uncovered_file, "w") as handle:
+        handle.write("".join(line + "\n" for line in uncovered))
+    if uncovered:
+        say(f"coverage {opts.block}: missed lines and branches are listed in {uncovered_file}")
 
     # Cover points
-    print()
+    say()
     if not covers:
-        problems.append("no cover points in the data")
+        problems.append(f"no cover points of {opts.cover_source} in the data")
     missed = [label for label, count in sorted(covers.items()) if count == 0]
     for label, count in sorted(covers.items()):
-        print(f"cover {label:28s} {'hit ' + str(count) if count else 'MISSED'}")
-    print(f"coverage: {len(covers) - len(missed)} of {len(covers)} cover points hit")
+        say(f"cover {label:44s} {'hit ' + str(count) if count else 'MISSED'}")
+    say(f"coverage {opts.block}: {len(covers) - len(missed)} of {len(covers)} cover points hit")
     if missed:
         problems.append(f"{len(missed)} cover points missed")
 
@@ -222,9 +278,14 @@ def main():
             problems.append(f"{label} {value:.1f}% below {opts.min:.0f}%")
 
     for problem in problems:
-        print(f"coverage: FAILED: {problem}")
+        say(f"coverage {opts.block}: FAILED: {problem}")
     if not problems:
-        print("coverage: passed")
+        say(f"coverage {opts.block}: passed")
+    say(f"coverage {opts.block}: tests and report took {time.time() - began:.0f} s")
+    text = "\n".join(report) + "\n"
+    with open(os.path.join(opts.out, "report.txt"), "w") as handle:
+        handle.write(text)
+    sys.stdout.write(text)
     return 1 if problems else 0
 
 

@@ -1,0 +1,1 @@
+dv/hn/checkers/atc_hn_cover.sv
