@@ -19,45 +19,75 @@ well. They are described at the end of this document.
 Coverage
 --------
 
-The target builds the top-level testbench (``dv/tb.f``, ``rtl/atc_slc.f``,
-``dv/checkers.f`` and ``dv/coverage/cover.f``) with Verilator
-``--coverage-line --coverage-user`` for ``SET_W`` 7 (``COV_BUILDS``).
-``dv/coverage/run.py`` then runs every test of ``dv/tests/list.txt`` at that
-size with the same runner and plusargs as ``make test``, merges the data
-files with ``verilator_coverage --write`` and reads the merged file itself.
-The full-size tests of the list (``random_multi.full_size`` and
-``regs.full_size``) are skipped and named as skipped in the output. A
-coverage build took over eight minutes with three jobs, and with both
-sizes measured the full-size tests added no line, branch or cover point.
+The target measures the slice and the home node apart, as ``make
+coverage-slice`` and ``make coverage-hn``. Each block has its own coverage
+build, test list, data, report and cover points, under
+``build/coverage/slice`` and ``build/coverage/hn``, so ``make -j2 coverage``
+builds and runs the two side by side. Each build is the block's top-level
+testbench compiled with Verilator ``--coverage-line --coverage-user``, with
+the block's cover module added. ``dv/coverage/run.py`` then runs the block's
+test list at that size with the same runner and plusargs as ``make test``,
+merges the data files with ``verilator_coverage --write`` and reads the
+merged file itself.
+
+==========  ===============  ==========================  =====================
+Block       Build            Files counted               Tests
+==========  ===============  ==========================  =====================
+slice       ``tb_slc``,      the files of                ``dv/tests/list.txt``
+            ``SET_W`` 7      ``rtl/atc_slc.f``           at ``SET_W`` 7
+home node   ``tb_hn``,       ``rtl/atc_hn*.v``           ``dv/hn/tests/list.txt``
+            ``SET_W`` 2                                  at ``SET_W`` 2
+==========  ===============  ==========================  =====================
+
+Tests of another size are skipped and named as skipped in the output: the
+slice's ``random_multi.full_size`` and ``regs.full_size``, and the home
+node's ``hn_smoke.full_size`` and ``hn_random.full_size``. A slice coverage
+build took over eight minutes with three jobs, and with both sizes measured
+the full-size tests added no line, branch or cover point. The home node
+build is compiled without C++ optimization, like its test build, because
+that saves more build time than its tests lose. The RAM and SECDED files that
+both blocks use are counted with the slice only.
 
 Verilator places line points on procedural blocks only, so continuous
 assignments and instances are not counted, and a file of pure wiring
-(``atc_slc.v``) has no points. A block point covers the source lines named in
-its record, and we count a line as hit when a block containing it ran.
-Branch points are the ``if``/``else`` arms and ``case`` items that Verilator
-records with ``--coverage-line``. Only files of ``rtl/atc_slc.f`` count, and
-the testbench, checkers and model are left out. Per-instance counters are
-not used, so a line is hit when any instance of its module ran it.
+(``atc_slc.v``, ``atc_hn.v``) has no points. A block point covers the source
+lines named in its record, and we count a line as hit when a block
+containing it ran. Branch points are the ``if``/``else`` arms, ``case``
+items and ``?:`` arms that Verilator records with ``--coverage-line``. The
+testbench, checkers and models are left out of the figures. Per-instance
+counters are not used, so a line is hit when any instance of its module ran
+it. Note that a combinational block runs whenever one of its inputs changes,
+so a line of one can count as hit in a cycle whose result nobody uses.
 
-The target fails when any test fails, when a file with procedural code has no
-data, when a record of the data file cannot be parsed, when the total of lines
-or of branches is below 90 %, or when a cover point is missed.
+Each block fails on its own when any of its tests fails, when a file with
+procedural code has no data, when a record of the data file cannot be
+parsed, when its total of lines or of branches is below 90 %, or when one of
+its cover points is missed. The missed lines and branch points of each file
+are written to ``uncovered.txt`` in the block's folder.
 
 Exclusions
 ~~~~~~~~~~
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, as
-``file:line reason`` or ``file:/regex/ reason``. A pattern that matches
-nothing is an error. No exclusion is used at present.
+``file:line reason`` or ``file:/regex/ reason``, and a rule applies to the
+block that counts its file. A pattern that matches nothing, or a file that
+does not exist, is an error. One rule is used. It takes out the two
+saturating counter lines of ``atc_hn_regs.v`` (``ERR_COUNT`` and
+``ECC_CORR``), whose saturated arm needs 4,294,967,295 events, since a
+write can only clear a counter.
 
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are ``cover property`` statements in
+The slice's cover points are ``cover property`` statements in
 ``dv/checkers/atc_cover.sv``, bound into ``atc_slc`` and written on the S3
 bus, apart from one that reads the replay queue's count of limit entries.
 Verilator merges cover statements that share a source line, so each
-statement has a line of its own.
+statement has a line of its own. The table below lists them. The home
+node's points are in ``dv/hn/checkers/atc_hn_cover.sv`` and are listed in
+the Verification plan, section Home node, Cover points. A block's report
+counts only the points of its own cover module, a ``cover property`` by its
+label and a covergroup bin by its name in the group.
 
 =========================  ===================================================
 Group                      Cover points
@@ -78,8 +108,8 @@ Buffer copies              a miss filled by a copy from the write-back buffer
 Classes                    a read or write lookup of each of the 16 classes
 =========================  ===================================================
 
-Results
-~~~~~~~
+Slice results
+~~~~~~~~~~~~~
 
 Measured with ``make coverage`` in CI's way (a clean clone, ``bash
 .ci/run``) at commit 6a36c52. All 88 tests of the list passed and the 9

@@ -1134,6 +1134,106 @@ The performance tests print their figure on a line that starts with
 ``FIGURE``. ``hn_victim_b2b`` and ``hn_perf_alloc`` need the ``SET_W`` 2
 build.
 
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the home node are in ``atc_hn_cover``
+(``dv/hn/checkers/atc_hn_cover.sv``), which is bound into ``atc_hn``. It is
+compiled only into the coverage build, through ``dv/coverage/cover_hn.f``,
+and ``make coverage`` fails when a point is missed (see Sign-off, section
+Coverage). The points are written on the S3 result, the events and error
+outputs between the units and the ports. Where a point needs the state of
+an entry, it reads the tracker's or the BIB's registers.
+
+The decision table is a covergroup sampled at every S3 lookup that ends
+active. It crosses the seven request opcodes with five filter states: miss,
+Shared with the requester's bit, Shared without it, Unique of another node
+and Unique of the requester. A non-caching requester is never in the
+presence vector, so its lookups of Shared lines count as Shared without it.
+Every bin of the two coverpoints and every one of the 35 cells is a point.
+All other points are ``cover property`` statements, each on a line of its
+own, because Verilator merges cover statements that share a line.
+
+===========================  =================================================
+Group                        Cover points
+===========================  =================================================
+Decision table               each request opcode, each filter state, and the
+                             35 cells of their cross
+Parks                        an S3 park for each reason (``OUT_PARK_BIB``,
+                             ``OUT_PARK_SET``, ``OUT_PARK_FULL``)
+Wake-ups                     a parked entry woken for each reason, and a
+                             lookup woken while still in the pipeline
+BIB                          the BIB full, a clean entry's last snoop
+                             response and another entry's B in one cycle, a
+                             dirty victim's write handshake
+Request and protocol errors  ``ERR_WRONG_SLICE``, ``ERR_BAD_OPCODE``,
+                             ``ERR_SRSP_UNEXPECTED``,
+                             ``ERR_SRSP_DIRTY_SHARED`` and
+                             ``ERR_ACK_UNEXPECTED`` on the error output of
+                             the unit that logs them
+Slice errors                 an R with SLVERR or DECERR, and a B with one for
+                             a WriteUnique, a WriteBack, a ReadShared's dirty
+                             data and a BIB entry
+Reservations                 the BIB and the way reservation each taken, and
+                             honoured (the holder's lookup ends active, for
+                             the BIB reservation taking an entry)
+Tracker maximum              for each of the 16 classes, its room bit low
+                             while another class's is high
+===========================  =================================================
+
+``ERR_SRSP_DIRTY_TWICE`` has no point, because the ports cannot produce it
+(see Not verified yet). Until the tracker quota is built, all room bits are
+equal, and the tracker maximum points stand for a class at its
+``TRK_QUOTA.MAX``.
+
+The rows of the design review get one or two points each, as far as one
+cycle's signals can show the case.
+
+====  ==================================  ====================================
+Row   Cover point                         Condition
+====  ==================================  ====================================
+H1    ``cov_h1_third_in_line``            a request linked behind an entry
+                                          that is not its line's head
+H1    ``cov_h1_write_back_read_classes``  a ReadShared linked behind a
+                                          WriteBack of the same node in
+                                          another class
+H2    ``cov_h2_upgrade_held``             an Upgrade with a dataless Comp
+                                          waiting 64 cycles or more for its
+                                          snoop responses
+H2    ``cov_h2_write_unique_held``        the same for a WriteUnique
+H3    ``cov_h3_victim_next_lookup``       an S3 lookup of the line that the
+                                          previous S3 moved to the BIB
+H3    ``cov_h3_victim_next_nonalloc``     the same for a ReadOnce,
+                                          WriteUnique, WriteBack or Evict
+H4    ``cov_h4_write_back_behind_ack``    a WriteBack waiting in the holding
+                                          buffer while its node has a
+                                          tracker entry that waits for
+                                          CompAck
+H5    ``cov_h5_evict_b2b``                evictions to the BIB in two
+                                          consecutive cycles
+H6    ``cov_h6_read_strobes``             a ReadShared accepted with strobes
+                                          set
+H6    ``cov_h6_write_back_strobes``       a WriteBack accepted with strobes
+                                          not all set
+H7    ``cov_h7_two_finish_parked``        two BIB entries finishing in one
+                                          cycle while a request is parked on
+                                          one of them
+H8    ``cov_h8_full_again``               a lookup parking on the full BIB
+                                          whose previous lookup did too, so
+                                          that it was woken and lost the
+                                          entry
+H8    ``cov_h8_set_again``                the same for a set with every way
+                                          busy
+H9    ``cov_h9_last_entry_b2b``           the second of two back-to-back
+                                          evictions taking the last free BIB
+                                          entry
+H10   ``cov_h10_write_unique_cmp_stall``  a WriteUnique's Comp held by
+                                          ``m_cmp`` backpressure while a new
+                                          request takes a tracker entry
+H11   ``cov_h11_write_back_then_read``    a ReadShared linked behind a
+                                          WriteBack of the same node
+====  ==================================  ====================================
+
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
