@@ -333,10 +333,14 @@ from the slice's rows. The models are ``model/hn_messages.m`` (the message
 model) and ``model/hn_pipeline.m`` (the pipeline model), run by ``make
 model``.
 
-Rows H6 to H11 came later. Once the specification and the unit boundaries
+Rows H6 to H18 came later. Once the specification and the unit boundaries
 were written, a second reviewer with no part in them worked cases through
 them (H6 to H9). H10 was found by the reference model when the units first
-ran together, and H11 by the message model.
+ran together, and H11 by the message model. H12 to H18 come from a reviewer
+who read only the specification with the first form of the bounded-wait
+scheme, which had two reservations (one for a BIB entry and one for a way)
+and held back only the lookups that would take the reserved resource. The
+scheme was changed to the single reservation before its RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -443,9 +447,14 @@ ran together, and H11 by the message model.
        one cycle earlier takes the entry. With the right timing this repeats
        at every free.
      - Unbounded wait
-     - None in this release. The specification states that such a wait has
-       no bound. A count of woken waiters that S3 honours would bound it.
-     - Listed in the known issues
+     - A reservation, given to the oldest waiting request, holds back every
+       other lookup that needs a BIB entry or touches the holder's set until
+       the holder's lookup ends active (Bounded waits in the specification).
+       H12 to H18 below are the review of that scheme.
+     - ``hn_bounded_wait.bib``, ``hn_bounded_wait.set`` and
+       ``hn_bounded_wait.quota``; the tracker checker's reservation
+       assertions, on in every test; the pipeline model with the
+       reservation
    * - H9
      - Two allocations in consecutive S3 cycles take the last free BIB
        entry if the full flag does not yet count the first of them, and the
@@ -477,3 +486,70 @@ ran together, and H11 by the message model.
      - The message model, whose nodes keep the second form of the rule;
        ``hn_line_order`` (a WriteBack and then a ReadShared from one node,
        in order)
+   * - H12
+     - The holder of the BIB reservation waits because its class is at its
+       BIB maximum. A lookup of the same class, already in the pipeline,
+       takes the entry that a free of that class gives back, and the
+       holder finds its class at the maximum again. The same happens when
+       another class's unused reserve raises the number of free entries
+       the holder's class needs.
+     - Unbounded wait
+     - While the reservation is held, no other lookup takes a BIB entry,
+       so a free is never taken from the holder and its class only drains.
+     - ``hn_bounded_wait.quota``; the tracker checker (no other BIB
+       allocation while the reservation is held)
+   * - H13
+     - Request A holds the BIB reservation and waits for a way of set S,
+       request B holds the way reservation of S and waits for a BIB entry.
+       Neither uses what it protects, and a streamer on other sets keeps
+       the free BIB entries at one.
+     - Unbounded wait
+     - One reservation for both resources, given to the oldest request
+       waiting for either.
+     - ``hn_bounded_wait.bib`` and ``hn_bounded_wait.set``; the pipeline
+       model
+   * - H14
+     - The holder of the way reservation waits for a way of S. A
+       transaction of S retires, and the next request of that line, a
+       ReadOnce, is looked up before the holder and makes the way busy
+       again. Repeated on every retire.
+     - Unbounded wait
+     - While the reservation is held, every other lookup of the holder's
+       set waits, whatever it needs, so ways of the set only become free.
+     - ``hn_bounded_wait.set``; the tracker checker
+   * - H15
+     - A reservation is released and given to the next holder two cycles
+       later. A lookup deciding in between takes the last free BIB entry,
+       and a lookup of the new holder issued before the assignment is
+       judged as a non-holder and is not repeated.
+     - Wrong bound
+     - Assignment in the cycle after the release, holder status judged at
+       the decision, and a holder's lookup that ends waiting is repeated.
+       The one-cycle gap is stated.
+     - The tracker checker (oldest first, holder served within two of its
+       lookups)
+   * - H16
+     - Forty requests wait for the BIB and each free wakes them all, so
+       the holder's lookup competes with forty others for the one lookup a
+       cycle.
+     - Throughput, ambiguity
+     - Only a release of the reservation wakes every waiting request. A
+       free wakes the requests parked for the BIB as before, and the class
+       round-robin of the issue arbiter keeps other classes' turns.
+     - ``hn_perf_alloc`` and ``hn_isolation``
+   * - H17
+     - With default tracker quotas a request waits in the holding buffer
+       for its class's room while an interconnect that ignores the room
+       bits presents requests of an under-reserve class each time an entry
+       frees. The specification did not say which of the two enters.
+     - Ambiguity, starvation
+     - At most one request enters a cycle, and a waiting request that may
+       take an entry goes before the request of that cycle's handshake.
+     - ``hn_room_ignored``; the intake checker
+   * - H18
+     - A reset was not stated to clear the reservation or the waits, and
+       the release on a wait for the holder's line in the BIB cannot
+       happen.
+     - Ambiguity
+     - The specification states both.
+     - ``hn_reset_busy``

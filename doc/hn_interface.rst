@@ -281,7 +281,9 @@ buffer adds no latency. Otherwise it waits in the holding buffer. Each cycle
 the oldest waiting request whose class may take an entry enters one. A
 waiting request may pass an older one of another class unless both are for
 the same line (equal address bits [47:9]), so requests of one line always
-enter the tracker, and are therefore looked up, in arrival order.
+enter the tracker, and are therefore looked up, in arrival order. At most one
+request enters a cycle, and a waiting request that may take an entry goes
+before the request of the same cycle's handshake.
 
 Class ``c`` may take a tracker entry while it holds fewer than
 ``TRK_QUOTA[c].MAX`` entries and either fewer than ``TRK_QUOTA[c].RESERVE``
@@ -448,8 +450,8 @@ transaction that holds a way of the set has retired. A valid victim moves to
 the BIB (see Back-invalidation), and when the request may not take a BIB
 entry (see Resources) it waits instead and looks the filter up again after
 one is freed. In both cases the victim is chosen at the new lookup. While
-another request holds the way reservation of the set, an allocation waits
-as if every way were busy (see Bounded waits).
+another request holds the reservation for the set, every lookup of the set
+waits (see Bounded waits).
 
 With one request at a time no way is ever busy at a lookup, and the victim of
 every allocation follows from the filter and NRU state alone. For example, in
@@ -662,7 +664,7 @@ for every later lookup, including the next cycle's, and a request for it
 waits.
 
 When every way of a set is valid and busy, a request that needs to allocate
-waits as described under NRU bits and victims. The way reservation (see
+waits as described under NRU bits and victims. The reservation (see
 Bounded waits) decides which waiting request gets a way first.
 
 Resources
@@ -672,7 +674,7 @@ Resources
   in the holding buffer (see Acceptance and room).
 * BIB full. A request that needs a victim waits when no BIB entry is free,
   or when its class holds ``BIB_QUOTA[c].MAX`` entries, or when it may not
-  take an entry under the BIB reservation below. It looks the filter up
+  take an entry under the reservation below. It looks the filter up
   again after a BIB entry is freed, and the victim is chosen at that new
   lookup. Requests that need no victim go on.
 * Slice room. A class without room at the slice holds back only its own
@@ -696,43 +698,45 @@ requests can wait on each other for ever.
 Bounded waits
 ~~~~~~~~~~~~~
 
-Two reservations keep the wait of a request for a BIB entry or for a way
-bounded, whatever other requests do. Each reservation is held by at most one
-request at a time.
+One reservation keeps the wait of a request for a way or a BIB entry
+bounded, whatever other requests do. It is held by at most one request at a
+time, the holder, together with the holder's set.
 
-* A request waits for a BIB entry from a lookup that ends with it waiting
-  because of the BIB (full, its class at its maximum or unable to take an
-  entry under the quota rule, or the reservation), until one of its lookups
-  ends active or waiting for its line in the BIB. It waits for a way likewise,
-  from a lookup that ends with it waiting because every way of its set is
-  busy, or because of the way reservation.
-* When a reservation is free and requests wait for its resource, the
-  reservation is given to the oldest of them, in the order in which their
-  requests entered the tracker. The holder is looked up again at once if it
-  is not already in the pipeline.
-* The holder keeps its reservation until one of its own lookups ends active
-  or waiting for its line in the BIB. A lookup that ends with it waiting for
-  the other resource keeps it, so a request that needs a way and a BIB entry
-  never gives up the one while it waits for the other.
-* While the BIB reservation is held, a lookup of another request that needs
-  a BIB entry takes one only when at least two are free, and waits
-  otherwise. The holder takes one when one is free and its class may take
-  it.
-* While the way reservation is held by a request of set ``S``, a lookup of
-  another request that would allocate a way in ``S`` waits, even if a way is
-  free. Lookups that allocate nothing, and lookups of other sets, are not
-  affected.
+* A request waits for a resource from a lookup that ends with it waiting
+  because every way of its set is busy, because it may not take a BIB entry
+  (none free, or its class at its limit under the BIB quota rule) or because
+  of the reservation, until one of its lookups ends active or waiting for its
+  line in the BIB. It keeps waiting while its next lookup is in the pipeline.
+* When no request holds the reservation and requests wait, the reservation
+  is given in the next cycle to the oldest of them, in the order in which
+  their requests entered the tracker. The holder is looked up again at once,
+  and a lookup of it that was already in the pipeline is repeated if it ends
+  waiting.
+* The holder keeps the reservation until one of its own lookups ends active
+  or waiting for its line in the BIB. The second cannot happen in practice,
+  because the holder heads its line's queue, so its line cannot be evicted
+  while it waits. While the reservation is held, the BIB frees and retires
+  that would wake a waiting request wake only the holder, and the release
+  wakes every waiting request, which is looked up again.
+* While the reservation is held, a lookup of another request waits if it
+  needs a BIB entry, or if it is of the holder's set, whatever it needs. The
+  holder's own lookups follow the ordinary rules. Whether a lookup belongs
+  to the holder is judged when it takes its decision, so a lookup of the new
+  holder that was issued before the reservation was given counts as the
+  holder's.
 
-The holder of the BIB reservation therefore takes an entry at its first
-lookup that starts after a BIB entry is freed while its class may take one,
-and the holder of the way reservation allocates at its first lookup that
-starts after a transaction holding a way of its set has retired (it may then
-wait for a BIB entry, holding both reservations). Because the reservations
-go to the oldest waiting request and younger requests never overtake it, a
-waiting request holds the reservation it needs after at most the requests
-older than it, 63 at the most, have held it. Between the release of a
-reservation and its assignment to the next holder, at most two cycles,
-lookups are not held back by it.
+Because no other lookup takes a BIB entry or touches the holder's set while
+it holds the reservation, the ways of its set only become free and the BIB
+entries only free up. The holder allocates at its first lookup that starts
+after a transaction holding a way of its set has retired, and it takes a BIB
+entry at its first lookup that starts after a BIB entry was freed with its
+class able to take one. A software write that lowers its class's
+``BIB_QUOTA.MAX`` can lengthen that wait until the class drains. The
+reservation goes to the oldest waiting request and is never given to a
+younger one while an older one waits, so a waiting request holds it after at
+most the requests older than it, 63 at the most, have held it. Between a
+release and the next assignment there is one cycle in which lookups are not
+held back. A reset clears the reservation and every wait.
 
 What is free
 ~~~~~~~~~~~~

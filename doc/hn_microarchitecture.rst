@@ -200,10 +200,8 @@ Signal                 From, to     Meaning
                                     take a BIB entry in this cycle
 ``bib_free_count``     BIB, pipe    free BIB entries in this cycle, counting
                                     the previous cycle's allocation
-``resv_bib_valid``,    tracker,     holder of the BIB reservation
-``resv_bib_idx``       pipe
-``resv_set_valid``,    tracker,     holder of the way reservation and its set
-``resv_set_idx``,      pipe
+``resv_valid``,        tracker,     holder of the reservation and its set
+``resv_idx``,          pipe
 ``resv_set``
 ``inj_single``,        registers,   ``FILTER_INJECT`` fields
 ``inj_double``,        pipe

@@ -258,10 +258,8 @@ module atc_hn #(
   wire [              HN_TRK_W-1:0] ret_idx;
   wire [            HN_CLASSES-1:0] bib_may_take;
   wire [                HN_BIB_W:0] bib_free_count;
-  wire                              resv_bib_valid;
-  wire [              HN_TRK_W-1:0] resv_bib_idx;
-  wire                              resv_set_valid;
-  wire [              HN_TRK_W-1:0] resv_set_idx;
+  wire                              resv_valid;
+  wire [              HN_TRK_W-1:0] resv_idx;
   wire [                 SET_W-1:0] resv_set;
   wire                              inj_single;
   wire                              inj_double;
@@ -386,10 +384,8 @@ module atc_hn #(
       .err_rec       (trk_err_rec),
       .ret_valid     (ret_valid),
       .ret_idx       (ret_idx),
-      .resv_bib_valid(resv_bib_valid),
-      .resv_bib_idx  (resv_bib_idx),
-      .resv_set_valid(resv_set_valid),
-      .resv_set_idx  (resv_set_idx),
+      .resv_valid    (resv_valid),
+      .resv_idx      (resv_idx),
       .resv_set      (resv_set)
   );
 
@@ -433,10 +429,8 @@ module atc_hn #(
       .err_rec        (pipe_err_rec),
       .bib_may_take   (bib_may_take),
       .bib_free_count (bib_free_count),
-      .resv_bib_valid (resv_bib_valid),
-      .resv_bib_idx   (resv_bib_idx),
-      .resv_set_valid (resv_set_valid),
-      .resv_set_idx   (resv_set_idx),
+      .resv_valid     (resv_valid),
+      .resv_idx       (resv_idx),
       .resv_set       (resv_set),
       .inj_single     (inj_single),
       .inj_double     (inj_double),

@@ -57,10 +57,8 @@ module atc_hn_pipe #(
     // BIB quota and reservations
     input wire [     15:0] bib_may_take,
     input wire [      4:0] bib_free_count,
-    input wire             resv_bib_valid,
-    input wire [      5:0] resv_bib_idx,
-    input wire             resv_set_valid,
-    input wire [      5:0] resv_set_idx,
+    input wire             resv_valid,
+    input wire [      5:0] resv_idx,
     input wire [SET_W-1:0] resv_set,
 
     // Error injection

@@ -96,11 +96,9 @@ module atc_hn_tracker #(
     output wire       ret_valid,
     output wire [5:0] ret_idx,
 
-    // Reservations of a BIB entry and of a way
-    output wire             resv_bib_valid,
-    output wire [      5:0] resv_bib_idx,
-    output wire             resv_set_valid,
-    output wire [      5:0] resv_set_idx,
+    // Reservation holder and its set
+    output wire             resv_valid,
+    output wire [      5:0] resv_idx,
     output wire [SET_W-1:0] resv_set
 );
 
@@ -730,10 +728,8 @@ module atc_hn_tracker #(
   assign ret_idx = retire_idx;
 
   // Reservations, not built yet
-  assign resv_bib_valid = 1'b0;
-  assign resv_bib_idx = 6'd0;
-  assign resv_set_valid = 1'b0;
-  assign resv_set_idx = 6'd0;
+  assign resv_valid = 1'b0;
+  assign resv_idx = 6'd0;
   assign resv_set = {SET_W{1'b0}};
 
 
