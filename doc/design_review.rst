@@ -533,8 +533,8 @@ scheme was changed to the single reservation before its RTL was written.
        the holder's lookup competes with forty others for the one lookup a
        cycle.
      - Throughput, ambiguity
-     - Only a release of the reservation wakes every waiting request. A
-       free wakes the requests parked for the BIB as before, and the class
+     - While the reservation is held, frees and retires wake only the
+       holder, and its release wakes every waiting request once. The class
        round-robin of the issue arbiter keeps other classes' turns.
      - ``hn_perf_alloc`` and ``hn_isolation``
    * - H17
