@@ -1174,9 +1174,12 @@ Request and protocol errors  ``ERR_WRONG_SLICE``, ``ERR_BAD_OPCODE``,
 Slice errors                 an R with SLVERR or DECERR, and a B with one for
                              a WriteUnique, a WriteBack, a ReadShared's dirty
                              data and a BIB entry
-Reservations                 the BIB and the way reservation each taken, and
-                             honoured (the holder's lookup ends active, for
-                             the BIB reservation taking an entry)
+Reservation                  taken by a request that waited for a BIB entry,
+                             and by one that waited for a way; the holder's
+                             lookup ending active with a BIB entry, and with
+                             a way after a wait for one; another lookup
+                             waiting for a BIB entry while one is free, and
+                             another lookup of the holder's set waiting
 Tracker maximum              for each of the 16 classes, its room bit low
                              while another class's is high
 ===========================  =================================================
@@ -1316,8 +1319,9 @@ Not verified yet
   data to a snoop of a Shared line logs ``ERR_SRSP_DIRTY_SHARED``. The
   second-dirty rule, with the first line kept, is checked only in the snoop
   unit bench.
-* Coverage of the home node RTL has not been measured. ``make coverage``
-  covers the slice only.
+* Some cover points of the home node are not reached by any test yet. They
+  are listed in Sign-off, section Home node results, with the case that
+  would reach each.
 * There are no formal proofs of the home node.
 * The home node has not been tested in front of the slice. The tests place a
   memory model behind it.

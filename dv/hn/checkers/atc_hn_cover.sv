@@ -3,78 +3,78 @@
 module atc_hn_cover #(
     parameter int SET_W = 10
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic                clk,
+    input logic                rst_n,
 
     // Ports
-    input logic        s_req_valid,
-    input logic        s_req_ready,
-    input logic [ 2:0] s_req_opcode,
-    input logic [63:0] s_req_strb,
-    input logic [15:0] s_req_room,
-    input logic        m_cmp_valid,
-    input logic        m_cmp_ready,
-    input logic [ 5:0] m_cmp_home_id,
+    input logic                s_req_valid,
+    input logic                s_req_ready,
+    input logic [         2:0] s_req_opcode,
+    input logic [        63:0] s_req_strb,
+    input logic [        15:0] s_req_room,
+    input logic                m_cmp_valid,
+    input logic                m_cmp_ready,
+    input logic [         5:0] m_cmp_home_id,
 
     // Between the units
-    input logic        alloc_valid,
-    input logic        alloc_ready,
-    input logic [ 5:0] alloc_idx,
-    input logic [ 2:0] alloc_op,
-    input logic [ 4:0] alloc_src,
-    input logic [ 3:0] alloc_cls,
-    input logic        s3_valid,
-    input logic [ 5:0] s3_idx,
-    input logic [ 1:0] s3_out,
-    input logic        bib_full,
-    input logic        bib_alloc_valid,
-    input logic        bib_aw_valid,
-    input logic        bib_aw_ready,
-    input logic        snp_done_valid,
-    input logic [ 6:0] snp_done_id,
-    input logic        snp_done_data,
-    input logic        snp_done_dirty,
-    input logic        rd_done_valid,
-    input logic [ 6:0] rd_done_id,
-    input logic        rd_done_err,
-    input logic        wr_done_valid,
-    input logic [ 6:0] wr_done_id,
-    input logic        wr_done_err,
-    input logic        intake_err_valid,
-    input logic [55:0] intake_err_rec,
-    input logic        snp_err_valid,
-    input logic [55:0] snp_err_rec,
-    input logic        trk_err_valid,
-    input logic [55:0] trk_err_rec,
-    input logic        resv_bib_valid,
-    input logic [ 5:0] resv_bib_idx,
-    input logic        resv_set_valid,
-    input logic [ 5:0] resv_set_idx,
+    input logic                alloc_valid,
+    input logic                alloc_ready,
+    input logic [         5:0] alloc_idx,
+    input logic [         2:0] alloc_op,
+    input logic [         4:0] alloc_src,
+    input logic [         3:0] alloc_cls,
+    input logic                s3_valid,
+    input logic [         5:0] s3_idx,
+    input logic [         1:0] s3_out,
+    input logic                bib_full,
+    input logic                bib_alloc_valid,
+    input logic                bib_aw_valid,
+    input logic                bib_aw_ready,
+    input logic                snp_done_valid,
+    input logic [         6:0] snp_done_id,
+    input logic                snp_done_data,
+    input logic                snp_done_dirty,
+    input logic                rd_done_valid,
+    input logic [         6:0] rd_done_id,
+    input logic                rd_done_err,
+    input logic                wr_done_valid,
+    input logic [         6:0] wr_done_id,
+    input logic                wr_done_err,
+    input logic                intake_err_valid,
+    input logic [        55:0] intake_err_rec,
+    input logic                snp_err_valid,
+    input logic [        55:0] snp_err_rec,
+    input logic                trk_err_valid,
+    input logic [        55:0] trk_err_rec,
+    input logic                resv_valid,
+    input logic [         5:0] resv_idx,
+    input logic [   SET_W-1:0] resv_set,
 
     // Inside the units
-    input logic [        2:0] s3_op,
-    input logic [        4:0] s3_src,
-    input logic               s3_hit,
-    input logic [56-SET_W:0] s3_entry,
-    input logic               s3_prev_victim,
-    input logic               intake_held,
-    input logic [       63:0] trk_valid,
-    input logic [       63:0] trk_head,
-    input logic [       63:0] trk_link,
-    input logic [       63:0] trk_park,
-    input logic [       63:0] trk_wake,
-    input logic [       63:0] trk_requeue,
-    input logic [       63:0] trk_active,
-    input logic [       63:0] trk_snp_pend,
-    input logic [       63:0] trk_ack_need,
-    input logic [        2:0] trk_op       [64],
-    input logic [        4:0] trk_src      [64],
-    input logic [        3:0] trk_cls      [64],
-    input logic [       15:0] trk_plan     [64],
-    input logic [        1:0] trk_why      [64],
-    input logic [        3:0] trk_park_bib [64],
-    input logic [       15:0] bib_valid,
-    input logic [        1:0] bib_state    [16]
+    input logic [         2:0] s3_op,
+    input logic [   SET_W-1:0] s3_set,
+    input logic [         4:0] s3_src,
+    input logic                s3_hit,
+    input logic [  56-SET_W:0] s3_entry,
+    input logic                s3_prev_victim,
+    input logic                intake_held,
+    input logic [        63:0] trk_valid,
+    input logic [        63:0] trk_head,
+    input logic [        63:0] trk_link,
+    input logic [        63:0] trk_park,
+    input logic [        63:0] trk_wake,
+    input logic [        63:0] trk_requeue,
+    input logic [        63:0] trk_active,
+    input logic [        63:0] trk_snp_pend,
+    input logic [        63:0] trk_ack_need,
+    input logic [         2:0] trk_op [64],
+    input logic [         4:0] trk_src [64],
+    input logic [         3:0] trk_cls [64],
+    input logic [        15:0] trk_plan [64],
+    input logic [         1:0] trk_why [64],
+    input logic [         3:0] trk_park_bib [64],
+    input logic [        15:0] bib_valid,
+    input logic [         1:0] bib_state [16]
 );
 
   localparam int TAG_W = 39 - SET_W;
@@ -175,8 +175,10 @@ module atc_hn_cover #(
   logic [63:0] parked_full_reg;
   logic [63:0] parked_set_reg;
   logic        bib_alloc_prev_reg;
-  logic        resv_bib_prev_reg;
-  logic        resv_set_prev_reg;
+  logic        resv_prev_reg;
+  logic [ 5:0] resv_idx_prev_reg;
+  logic        resv_new;
+  logic        other_lookup_waits;
 
   assign alloc_fire = alloc_valid && alloc_ready;
   assign s_req_fire = s_req_valid && s_req_ready;
@@ -220,18 +222,22 @@ module atc_hn_cover #(
       parked_full_reg <= '0;
       parked_set_reg <= '0;
       bib_alloc_prev_reg <= 1'b0;
-      resv_bib_prev_reg <= 1'b0;
-      resv_set_prev_reg <= 1'b0;
+      resv_prev_reg <= 1'b0;
     end else begin
       if (s3_valid) begin
         parked_full_reg[s3_idx] <= s3_out == OUT_PARK_FULL;
         parked_set_reg[s3_idx] <= s3_out == OUT_PARK_SET;
       end
       bib_alloc_prev_reg <= bib_alloc_valid;
-      resv_bib_prev_reg <= resv_bib_valid;
-      resv_set_prev_reg <= resv_set_valid;
+      resv_prev_reg <= resv_valid;
     end
   end
+
+  always_ff @(posedge clk) resv_idx_prev_reg <= resv_idx;
+
+  assign resv_new = resv_valid && (!resv_prev_reg || resv_idx != resv_idx_prev_reg);
+  assign other_lookup_waits = s3_valid && resv_valid && s3_idx != resv_idx &&
+      s3_out != OUT_ACTIVE && s3_out != OUT_PARK_BIB;
 
   // Parks by reason and their wake-ups
   cov_park_bib: cover property (@(posedge clk) disable iff (!rst_n) s3_valid && s3_out == OUT_PARK_BIB);
@@ -275,15 +281,20 @@ module atc_hn_cover #(
   cov_slice_write_error_bib: cover property (@(posedge clk) disable iff (!rst_n)
       wr_done_valid && wr_done_err && wr_done_id[6]);
 
-  // Reservations taken and honoured
-  cov_resv_bib_taken: cover property (@(posedge clk) disable iff (!rst_n)
-      resv_bib_valid && !resv_bib_prev_reg);
-  cov_resv_bib_honoured: cover property (@(posedge clk) disable iff (!rst_n)
-      resv_bib_valid && lookup_active && s3_idx == resv_bib_idx && bib_alloc_valid);
-  cov_resv_set_taken: cover property (@(posedge clk) disable iff (!rst_n)
-      resv_set_valid && !resv_set_prev_reg);
-  cov_resv_set_honoured: cover property (@(posedge clk) disable iff (!rst_n)
-      resv_set_valid && lookup_active && s3_idx == resv_set_idx);
+  // The reservation taken after a wait for each resource, the holder served,
+  // and other lookups held back by it
+  cov_resv_taken_bib: cover property (@(posedge clk) disable iff (!rst_n)
+      resv_new && trk_why[resv_idx] == OUT_PARK_FULL);
+  cov_resv_taken_set: cover property (@(posedge clk) disable iff (!rst_n)
+      resv_new && trk_why[resv_idx] == OUT_PARK_SET);
+  cov_resv_honoured_bib: cover property (@(posedge clk) disable iff (!rst_n)
+      resv_valid && lookup_active && s3_idx == resv_idx && bib_alloc_valid);
+  cov_resv_honoured_set: cover property (@(posedge clk) disable iff (!rst_n)
+      resv_valid && lookup_active && s3_idx == resv_idx && parked_set_reg[s3_idx]);
+  cov_resv_holds_bib: cover property (@(posedge clk) disable iff (!rst_n)
+      other_lookup_waits && s3_out == OUT_PARK_FULL && !bib_full);
+  cov_resv_holds_set: cover property (@(posedge clk) disable iff (!rst_n)
+      other_lookup_waits && s3_set == resv_set);
 
   // A class at its tracker maximum while another has room. Written out one
   // a line, because the coverage file merges cover statements that share a
@@ -339,6 +350,7 @@ endmodule
 
 bind atc_hn atc_hn_cover #(.SET_W(SET_W)) u_cover (
     .s3_op(u_pipe.s3_op_reg),
+    .s3_set(u_pipe.s3_set),
     .s3_src(u_pipe.s3_src_reg),
     .s3_hit(u_pipe.hit_any),
     .s3_entry(u_pipe.hit_entry),
