@@ -155,8 +155,8 @@ Total                     1859/1891 98.3%  687/688 99.9%
 All 49 cover points were hit. The learning unit is the weakest file (65 % of
 its lines). Its case table of ageing thresholds has entries for protecting
 distances that traffic through the ports does not reach in the test list;
-the missed lines were not traced one by one. No exclusion is used, so the
-file counts in full.
+the missed lines were not traced one by one. No exclusion applies to the
+slice, so the file counts in full.
 
 After the long runs moved to ``dv/tests/long.txt``, ``make coverage
 JOBS=3`` ran the 83 tests of the list, the two full-size tests among them.
@@ -165,6 +165,78 @@ cover points, and the totals stayed the same when the data of the two
 full-size tests was left out, as the target now does. The one line fewer
 than in the table is in ``atc_learn.v`` (56 of 88) and was reached only by
 a test that moved. We have not traced which.
+
+Home node results
+~~~~~~~~~~~~~~~~~
+
+Measured with ``make coverage-hn JOBS=4`` at commit 52a663b, on a shared
+eight-core machine. The 26 tests of the ``SET_W`` 2 build passed, and the
+two full-size tests were skipped. The build and the tests took 10.1 minutes
+of processor time (6 minutes 48 seconds of wall time under the other jobs'
+load), of which the tests took 3 minutes 21 seconds of wall time.
+
+========================  ===============  ===============
+File                      Lines            Branches
+========================  ===============  ===============
+atc_hn_intake.v           29/29            16/16
+atc_hn_tracker.v          148/148          38/38
+atc_hn_decide.v           89/89            14/14
+atc_hn_pipe.v             160/162          38/38
+atc_hn_bib.v              37/37            20/20
+atc_hn_snoop.v            42/42            40/40
+atc_hn_memif.v            49/49            79/80
+atc_hn_cmp.v              15/15            16/16
+atc_hn_dbuf.v             19/19            8/8
+atc_hn_regs.v             53/54            17/18
+atc_hn.v                  no               code
+Total                     641/644 99.5%    286/288 99.3%
+========================  ===============  ===============
+
+The lines and branches that no test reaches are reachable, and each needs a
+test.
+
+============================  ===================================================
+Where                         What reaches it
+============================  ===================================================
+``atc_hn_pipe.v``, the        An allocation that evicts while all 16 BIB
+``OUT_PARK_FULL`` outcome     entries wait, for example 17 evictions of lines
+                              whose holders hold back their snoop responses
+``atc_hn_memif.v``, the AW    A write of BIB entry 15 (slot 79) that waits in
+pointer wrap after slot 79    the write table because AWREADY or its class's
+                              room bit is low, so again a full BIB
+``atc_hn_regs.v``, the        An APB read of an undefined address, such as
+``default`` read arm          0x008, which must return zero with PSLVERR
+============================  ===================================================
+
+Of the 105 cover points, 76 were hit. Of the 29 missed, 22 wait for
+features that are not built: the 16 tracker maximum points (the tracker
+quota) and the 6 reservation points. The other 7 need tests.
+
+=====================================  =======================================
+Missed point                           What reaches it
+=====================================  =======================================
+``cov_bib_full``, ``cov_park_full``,   A full BIB as above, then one held
+``cov_wake_full``                      response released, so that the free
+                                       wakes the parked allocation
+``cov_h8_full_again``                  Two allocations parked on the full BIB,
+                                       of which only one gets the freed entry
+``cov_h8_set_again``                   Two allocations to a set whose 16 ways
+                                       are busy, woken by one retire, of which
+                                       only one gets the way
+``cov_slice_write_error_dirty_read``   A ReadShared of a line that another
+                                       node holds in M, with SLVERR on the
+                                       write of the dirty data
+``cov_slice_write_error_bib``          A back-invalidation of a dirty victim,
+                                       with SLVERR on the BIB entry's write
+=====================================  =======================================
+
+``hn_bib_two_frees`` does not reach the case of design review H7 inside the
+BIB, although it lines up the B and the last snoop response at the ports.
+The snoop unit hands a response to the BIB two cycles after its handshake,
+and the memory manager hands over a B in its handshake cycle, so the two
+entries finish two cycles apart. ``cov_h7_two_finish_parked`` was hit once,
+by ``hn_reset_mid``. The test should let the B come two cycles after the
+response.
 
 Formal
 ------

@@ -74,7 +74,7 @@ proofs that are bounded rather than unbounded, and runs kept outside CI.
 | `make test-long` | the slice's long runs of `dv/tests/long.txt` in both simulators, and the tests of `dv/tests/event_long.txt` in the event simulator (outside CI) |
 | `make unit` | the unit testbenches of `dv/unit`, built and run in Verilator (outside CI) |
 | `make elab` | elaboration checks for latches, loops and undriven or multiply driven nets, on the slice and the home node |
-| `make coverage` | line and branch coverage of the RTL over the test list, and the test plan's cover points |
+| `make coverage` | line and branch coverage of the slice and of the home node over their test lists, and each block's cover points (`make coverage-slice` and `make coverage-hn` for one block) |
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
 | `make mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv`, each run against its test |
 | `make model` | the two Murphi models of the ordering rules (outside CI) |
@@ -130,7 +130,8 @@ are in `sw/atc_hn_regs.h`.
 | Per-class tracker quotas and room bits, per-class BIB cap | not built (every room bit is equal) |
 | Filter error injection, event counters | not built |
 | Synthesis of the full-size home node | done |
-| Layout, equivalence, coverage, proofs of the home node; the slice behind it in a test | not done |
+| Line, branch and cover point coverage of the home node | measured, 29 of 105 cover points missed (`doc/signoff.rst`) |
+| Layout, equivalence, proofs of the home node; the slice behind it in a test | not done |
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -140,6 +141,7 @@ are in `sw/atc_hn_regs.h`.
 | Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +76.9 ps (filter RAM read through SECDED correction and tag compare to `s3_hit`) | `make synth-hn` |
 | Worst setup slack before buffering, same run | | -494.4 ps (slice room bits through the write slot pick to the data buffer read) | `make synth-hn` |
 | Cells and area, full size | | 380,524 cells (73,617 registers, 304 register file macros), 124,237 um2 (69,714 um2 of it macros) | `make synth-hn` |
+| Home node RTL line and branch coverage over its test list (`SET_W` 2) | at least 90%, every cover point | 99.5% lines, 99.3% branches, 76 of 105 cover points | `make coverage` |
 
 The three test figures were measured on the two-bit filter build
 (`SET_W` 2), in Verilator and in the event simulator, with the same result.
@@ -180,7 +182,7 @@ The register maps for software are `sw/atc_slc_regs.h` and
 | Working set with a 4x scan, working-set hits, SRRIP / DRRIP | at least 85% | 87.5% / 87.3% | `make test` (`repl_scan.*`) |
 | Isolation at the specified protected load (a read every 3 cycles, through the room bits), p99 from ARVALID to R, LRU / DRRIP / PDP | at most 16 cycles, equal hit counts | 11 cycles behind a read streamer at MSHR maximum 16 or 30, 9 behind a full-line write streamer, equal hit counts | `make test` (`isolation.*_light`) |
 | Isolation at twice that load (a read every 1.5 cycles) | beyond the specified load | reads wait up to 1,056 cycles for their room bit, p99 126 cycles behind the write streamer (listed) | `make test-long` (`isolation.*`) |
-| RTL line and branch coverage over the test list | at least 90% | 98.3% lines, 99.9% branches, 49 of 49 cover points | `make coverage` |
+| Slice RTL line and branch coverage over its test list | at least 90% | 98.3% lines, 99.9% branches, 49 of 49 cover points | `make coverage` |
 | Mutants (deliberate one-line faults, run on copies) | killed or proved equivalent, at most two waived | slice: 48 killed, 1 proved equivalent, 1 waived, of 50; home node: 20 killed of 20 | `make mutants` |
 | Formal proofs | pass | front-end order and holding buffer, write-back buffer order (unbounded and depth 9), R, B and class round-robin bounds, sweep handshake, port answers once and in per-ID order (bounded, depth 10 reads and 11 writes, narrowed sizes), a line in at most one way and one MSHR and no reserved victim (bounded, depth 14, and depth 10 with four ways) | `make formal` |
 | Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +124.9 ps (MSHR quota reserve to `alloc_ok`; next, read tracker quota counts to their reserve sum at +136.5 ps) | `make synth` |
