@@ -43,9 +43,12 @@ Tests of another size are skipped and named as skipped in the output: the
 slice's ``random_multi.full_size`` and ``regs.full_size``, and the home
 node's ``hn_smoke.full_size`` and ``hn_random.full_size``. A slice coverage
 build took over eight minutes with three jobs, and with both sizes measured
-the full-size tests added no line, branch or cover point. The home node
-build is compiled without C++ optimization, like its test build, because
-that saves more build time than its tests lose. The RAM and SECDED files that
+the full-size tests added no line, branch or cover point. The home node's
+evaluation code is compiled at ``-O1`` and the rest at ``-O0``, where its
+test build has ``-O0`` throughout. That doubles the build time (7.6
+processor minutes instead of 3.4) and makes the tests five times faster
+(``hn_perf_cmp`` in 12 s instead of 62 s), which saves about a sixth of the
+processor time. The RAM and SECDED files that
 both blocks use are counted with the slice only.
 
 Verilator places line points on procedural blocks only, so continuous

@@ -35,8 +35,9 @@ COV_SRCS := $(shell cat $(RTL_F) $(CHK_F) $(COV_F) $(TB_F) 2>/dev/null | grep -v
 
 # Home node
 # Only the SET_W 2 build is measured, where back-invalidation is frequent.
-# Like the home node's test build it is compiled without C++ optimization,
-# which saves more build time than the tests lose.
+# The evaluation code is compiled at -O1 and the rest at -O0. Against the
+# test build's -O0 this doubles the build and makes the coverage tests five
+# times faster, about a sixth less processor time in all.
 COV_HN_BUILDS ?= 2
 COV_HN_F := dv/coverage/cover_hn.f
 COV_HN_SRCS := $(shell cat $(HN_RTL_F) $(HN_CHK_F) $(COV_HN_F) $(HN_TB_F) 2>/dev/null | grep -v '^[-+#]') \
@@ -56,7 +57,7 @@ $(COV_DIR)/slice/vl_%/Vtb_slc: $(COV_SRCS)
 $(COV_DIR)/hn/vl_%/Vtb_hn: $(COV_HN_SRCS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(COV_VL_FLAGS) -Idv/hn/model -Idv/hn/tb \
-	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -GSET_W=$* \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -GSET_W=$* \
 	  -f $(HN_RTL_F) -f $(HN_CHK_F) -f $(COV_HN_F) -f $(HN_TB_F) \
 	  --top-module tb_hn -Mdir $(@D) -o Vtb_hn > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
