@@ -19,6 +19,12 @@ HN_EVENT_SIM_RUN = $(EVENT_SIM) sim --timescale 1ns/1ps -Irtl -Idv/hn/model -Idv
 	--seed {seed} --two-state=random:{seed} --two-state-module atc_hn \
 	+TEST={test} {args}
 
+# The home node in front of the slice, on the merged file list of both blocks
+HN_SLC_EVENT_SIM_RUN = $(EVENT_SIM) sim --timescale 1ns/1ps -Irtl \
+	-GSET_W={setw} -f $(HN_SLC_RTL_F) -f $(CHK_F) -f $(HN_CHK_F) -f $(HN_SLC_TB_F) \
+	--top tb_hn_slc --seed {seed} --two-state=random:{seed} \
+	--two-state-module atc_hn --two-state-module atc_slc +TEST={test} {args}
+
 # Elaboration checks for the elab target
 ELAB_RUN = $(SYNTH_TOOL) lint --top atc_slc --rules chip --no-latches -Irtl
 HN_ELAB_RUN = $(SYNTH_TOOL) lint --top atc_hn --rules chip --no-latches -Irtl
