@@ -32,6 +32,14 @@ HN_DEFAULT_SETW ?= 2
 HN_TEST_SETW := $(sort $(HN_DEFAULT_SETW) $(patsubst @%,%,$(filter @%, \
 	$(shell sed 's/#.*//' $(HN_TEST_LIST) 2>/dev/null))))
 
+# Home node in front of the slice. Both blocks share the RAM and ECC
+# modules, so their file lists are merged without repeats.
+HN_SLC_TB_F := dv/hn_slc/tb.f
+HN_SLC_TEST_LIST := dv/hn_slc/tests/list.txt
+HN_SLC_RTL_F := $(BUILD)/hn_slc_rtl.f
+HN_SLC_TEST_SETW := $(sort $(HN_DEFAULT_SETW) $(patsubst @%,%,$(filter @%, \
+	$(shell sed 's/#.*//' $(HN_SLC_TEST_LIST) 2>/dev/null))))
+
 include tools/tools.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
@@ -47,16 +55,20 @@ VL_TB_FLAGS := $(VL_FLAGS) -Idv/model -Idv/tb
 # three times faster, and its short tests run about three times slower
 VL_HN_FLAGS := $(VL_FLAGS) -Idv/hn/model -Idv/hn/tb \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The same holds for the home node in front of the slice, where the build
+# at -Os takes more than 20 minutes
+VL_HN_SLC_FLAGS := $(VL_FLAGS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: all lint test test-slice test-hn test-long test-verilator test-event \
 	test-hn-verilator test-hn-event test-long-verilator test-long-event check-hn-list \
+	test-hn-slc test-hn-slc-verilator test-hn-slc-event check-hn-slc-list \
 	unit elab model synth synth-small synth-hn pnr equiv gls clean help
 
 all: lint test elab
 
 help:
-	@echo "make lint | test | test-slice | test-hn | test-long | unit | elab | coverage | formal"
-	@echo "     mutants | model | synth | synth-small | synth-hn | pnr | equiv | gls | clean"
+	@echo "make lint | test | test-slice | test-hn | test-hn-slc | test-long | unit | elab | coverage"
+	@echo "     formal | mutants | model | synth | synth-small | synth-hn | pnr | equiv | gls | clean"
 
 # Lint every shipped build with Verilator and slang
 lint:
@@ -75,12 +87,15 @@ lint:
 	@echo "lint: passed"
 
 # Self-checking tests in both simulators. test-slice and test-hn run one
-# block's list, and test-long the slice's long runs, which CI leaves out.
-test: test-slice test-hn
+# block's list, test-hn-slc the home node in front of the slice, and
+# test-long the slice's long runs, which CI leaves out.
+test: test-slice test-hn test-hn-slc
 
 test-slice: test-verilator test-event
 
 test-hn: test-hn-verilator test-hn-event
+
+test-hn-slc: test-hn-slc-verilator test-hn-slc-event
 
 test-long: test-long-verilator test-long-event
 
@@ -148,6 +163,34 @@ test-hn-event: check-hn-list
 	$(PYTHON) dv/run_tests.py --label hn-event --list $(HN_TEST_LIST) --known $(KNOWN) \
 	  --default-setw $(HN_DEFAULT_SETW) --logdir $(BUILD)/logs_hn_ev --jobs $(JOBS) -- \
 	  '$(HN_EVENT_SIM_RUN)'
+
+# Home node in front of the slice
+check-hn-slc-list:
+	@sed 's/#.*//' $(HN_SLC_TEST_LIST) 2>/dev/null | grep -q '[^[:space:]]' \
+	  || { echo "test-hn-slc: FAILED: no tests in $(HN_SLC_TEST_LIST)"; exit 1; }
+
+$(HN_SLC_RTL_F): $(RTL_F) $(HN_RTL_F)
+	@mkdir -p $(@D)
+	@awk '!seen[$$0]++' $(RTL_F) $(HN_RTL_F) > $@
+
+$(BUILD)/vl_hn_slc_%/Vtb_hn_slc: $(HN_SLC_RTL_F) \
+	$(shell cat $(RTL_F) $(HN_RTL_F) $(CHK_F) $(HN_CHK_F) $(HN_SLC_TB_F) 2>/dev/null | grep -v '^[-+#]') \
+	$(wildcard rtl/*.vh dv/model/*.svh dv/hn/tb/*.svh dv/hn_slc/*.sv) | check-hn-slc-list
+	@mkdir -p $(BUILD)/vl_hn_slc_$*
+	$(VERILATOR) $(VL_HN_SLC_FLAGS) -GSET_W=$* -f $(HN_SLC_RTL_F) -f $(CHK_F) -f $(HN_CHK_F) \
+	  -f $(HN_SLC_TB_F) --top-module tb_hn_slc -Mdir $(BUILD)/vl_hn_slc_$* -o Vtb_hn_slc \
+	  > $(BUILD)/vl_hn_slc_$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/vl_hn_slc_$*/build.log; exit 1; }
+
+test-hn-slc-verilator: check-hn-slc-list $(foreach w,$(HN_SLC_TEST_SETW),$(BUILD)/vl_hn_slc_$(w)/Vtb_hn_slc)
+	$(PYTHON) dv/run_tests.py --label hn-slc-verilator --list $(HN_SLC_TEST_LIST) --known $(KNOWN) \
+	  --default-setw $(HN_DEFAULT_SETW) --logdir $(BUILD)/logs_hn_slc_vl --jobs $(JOBS) -- \
+	  '$(BUILD)/vl_hn_slc_{setw}/Vtb_hn_slc +TEST={test} {args} +verilator+seed+{seed} +verilator+rand+reset+2'
+
+test-hn-slc-event: check-hn-slc-list $(HN_SLC_RTL_F)
+	$(PYTHON) dv/run_tests.py --label hn-slc-event --list $(HN_SLC_TEST_LIST) --known $(KNOWN) \
+	  --default-setw $(HN_DEFAULT_SETW) --logdir $(BUILD)/logs_hn_slc_ev --jobs $(JOBS) -- \
+	  '$(HN_SLC_EVENT_SIM_RUN)'
 
 # Unit testbenches of dv/unit and dv/hn/unit, each built by the command on its
 # first line. They share JOBS compile jobs, two to a bench.

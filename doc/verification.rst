@@ -1219,6 +1219,57 @@ Not verified yet
 * Coverage of the home node RTL has not been measured. ``make coverage``
   covers the slice only.
 * There are no formal proofs of the home node.
-* The home node has not been tested in front of the slice. The tests place a
-  memory model behind it.
+* In ``tb_hn`` a memory model stands behind the home node. The two blocks
+  are tested together in ``tb_hn_slc`` (see Home node in front of the
+  slice).
 * The unit benches and the Murphi models are not part of CI.
+
+Home node in front of the slice
+-------------------------------
+
+``tb_hn_slc`` places one ``atc_hn`` in front of one ``atc_slc``, as in the
+system. The home node's manager port drives the slice's subordinate port,
+and the slice's room outputs ``s_axi_arroom`` and ``s_axi_awroom`` drive
+the home node's ``m_axi_arroom`` and ``m_axi_awroom``. Both blocks share
+the clock, ``rst_n`` and ``slice_id``, and are reset together. Behind the
+slice, the memory controller of the slice's testbench answers fetches and
+write-backs out of order after 20 to 200 cycles. Every checker of both
+blocks is bound in.
+
+The requesters, the interconnect and the reference model are those of
+``tb_hn``, so every load is checked against the latest store, every snoop
+against the filter's holders and every slice access against the plan of its
+transaction. The home node's memory model is switched to pass-through
+(``external``): it drives nothing and only counts the accesses in flight,
+so that the testbench waits for them. Memory starts with the pattern that
+``tb_hn`` uses for lines never written, which we write into the slice's
+memory image on the first fetch or write-back of each line. A line that the
+slice returns wrong therefore shows up as a load that is not the latest
+store, or as a slice read that differs from the model's image of the slice.
+
+At the end of each test the slice must go idle with an empty memory
+controller, its IRQ_STATUS, ECC counts and error address must be clear,
+and for every class its HIT plus MISS count must equal the reads and writes
+that the home node sent it in that class. ``@N`` builds the home node at
+``SET_W`` N and the slice at N, or at 7 when N is smaller, since 7 is the
+smallest slice build.
+
+===============  ==========================================================
+Test             What it checks
+===============  ==========================================================
+hnslc_smoke      The steps of ``hn_smoke`` (every opcode, each checked for
+                 its snoop, slice accesses and completion), then a ReadOnce
+                 of each written line, which the slice must return as
+                 written. The slice's ID and CONFIG
+hnslc_random     Random traffic of 16 caching and 6 non-caching nodes, 20
+                 requests each, over 96 lines that share four slice sets
+                 (24 lines a set), then a ReadOnce of every line. At least
+                 one back-invalidation and one slice eviction must occur.
+                 Home node at ``SET_W`` 2, slice at 7
+===============  ==========================================================
+
+``make test-hn-slc`` runs ``dv/hn_slc/tests/list.txt`` in Verilator and in
+the event simulator, and ``make test`` includes it. There is no full-size
+variant, because a Verilator build of both blocks at ``SET_W`` 10 would add
+several minutes to CI.
+

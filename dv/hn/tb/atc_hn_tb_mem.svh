@@ -33,6 +33,11 @@ class atc_hn_mem;
   bit in_order;
   bit hold_b;
 
+  // Set when a real slice answers the manager port. The model then drives
+  // nothing and only counts the accesses in flight.
+  bit external;
+  int unsigned external_open;
+
   atc_hn_mem_read reads[$];
   atc_hn_mem_write aw_q[$];
   bit [511:0] w_data_q[$];
@@ -67,6 +72,7 @@ class atc_hn_mem;
     writes.delete();
     r_index = -1;
     b_index = -1;
+    external_open = 0;
   endfunction
 
   function void set_fixed(int latency);
@@ -91,6 +97,7 @@ class atc_hn_mem;
   endfunction
 
   function bit busy();
+    if (external) return external_open != 0;
     return reads.size() != 0 || aw_q.size() != 0 || w_data_q.size() != 0 || writes.size() != 0;
   endfunction
 
@@ -106,6 +113,7 @@ class atc_hn_mem;
   function void drive();
     longint now = env.cycle;
 
+    if (external) return;
     vif.m_axi_arready = !chance(ar_stall_pct);
     vif.m_axi_awready = !chance(aw_stall_pct);
     vif.m_axi_wready = !chance(w_stall_pct);
@@ -143,6 +151,11 @@ class atc_hn_mem;
   // Handshakes of this cycle
   function void accept_ar();
     atc_hn_mem_read read = new();
+    if (external) begin
+      external_open++;
+      read_count++;
+      return;
+    end
     read.id = vif.m_axi_arid;
     read.addr = vif.m_axi_araddr;
     read.due = env.cycle + draw_latency();
@@ -156,12 +169,21 @@ class atc_hn_mem;
   endfunction
 
   function void accept_r();
+    if (external) begin
+      external_open--;
+      return;
+    end
     reads.delete(r_index);
     r_index = -1;
   endfunction
 
   function void accept_aw();
     atc_hn_mem_write write = new();
+    if (external) begin
+      external_open++;
+      write_count++;
+      return;
+    end
     write.id = vif.m_axi_awid;
     write.addr = vif.m_axi_awaddr;
     write.cls = vif.m_axi_awuser;
@@ -175,17 +197,23 @@ class atc_hn_mem;
   endfunction
 
   function void accept_w();
+    if (external) return;
     w_data_q.push_back(vif.m_axi_wdata);
     w_strb_q.push_back(vif.m_axi_wstrb);
   endfunction
 
   function void accept_b();
+    if (external) begin
+      external_open--;
+      return;
+    end
     writes.delete(b_index);
     b_index = -1;
   endfunction
 
   // Pair AW with W in order and apply the write; an injected error leaves the line as it was
   function void tick();
+    if (external) return;
     while (aw_q.size() != 0 && w_data_q.size() != 0) begin
       atc_hn_mem_write write = aw_q.pop_front();
       bit [511:0] data = w_data_q.pop_front();

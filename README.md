@@ -71,6 +71,7 @@ proofs that are bounded rather than unbounded, and runs kept outside CI.
 | `make lint` | Verilator `-Wall` and slang on the full-size and 128 KiB builds, and on the home node at `SET_W` 10 and 7 |
 | `make test` | every top-level test of `dv/tests/list.txt` and of the home node's `dv/hn/tests/list.txt`, in Verilator and in the event simulator |
 | `make test-slice`, `make test-hn` | the same for the slice or the home node alone |
+| `make test-hn-slc` | the tests of `dv/hn_slc/tests/list.txt`, the home node in front of the slice, in both simulators (also part of `make test`) |
 | `make test-long` | the slice's long runs of `dv/tests/long.txt` in both simulators, and the tests of `dv/tests/event_long.txt` in the event simulator (outside CI) |
 | `make unit` | the unit testbenches of `dv/unit`, built and run in Verilator (outside CI) |
 | `make elab` | elaboration checks for latches, loops and undriven or multiply driven nets, on the slice and the home node |
