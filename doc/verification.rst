@@ -1269,7 +1269,11 @@ hnslc_random     Random traffic of 16 caching and 6 non-caching nodes, 20
 ===============  ==========================================================
 
 ``make test-hn-slc`` runs ``dv/hn_slc/tests/list.txt`` in Verilator and in
-the event simulator, and ``make test`` includes it. There is no full-size
-variant, because a Verilator build of both blocks at ``SET_W`` 10 would add
-several minutes to CI.
+the event simulator, and ``make test`` includes it. Like ``tb_hn``, the
+testbench is compiled without C++ optimization. On eight cores the Verilator
+build takes about 5 minutes (more than 20 at the default optimization), and
+the tests take 6 and 10 seconds. In the event simulator each takes 8 and
+17 seconds, compilation included. There is no full-size variant, because a
+second build of both blocks at ``SET_W`` 10 would add about 5 minutes to
+CI.
 
