@@ -172,11 +172,15 @@ a test that moved. We have not traced which.
 Home node results
 ~~~~~~~~~~~~~~~~~
 
-Measured with ``make coverage-hn JOBS=4`` at commit 52a663b, on a shared
-eight-core machine. The 26 tests of the ``SET_W`` 2 build passed, and the
-two full-size tests were skipped. The build and the tests took 10.1 minutes
-of processor time (6 minutes 48 seconds of wall time under the other jobs'
-load), of which the tests took 3 minutes 21 seconds of wall time.
+Measured with ``make -j2 coverage JOBS=4`` at commit 4030ebe, on an
+eight-core machine shared with other jobs. The 26 tests of the ``SET_W`` 2
+build passed, and the two full-size tests were skipped. The home node's
+build took 9 minutes of wall time beside the slice's tests, and its tests
+33 seconds (125 seconds of test time over four jobs, at most 14 seconds for
+one test). Built alone, the home node's coverage build takes about 7.6
+processor minutes, so on CI's two cores we expect its part of ``make -j2
+coverage`` to add about five minutes. That has not been run on a two-core
+machine.
 
 ========================  ===============  ===============
 File                      Lines            Branches
