@@ -31,8 +31,9 @@ Units
 ==================  ==============================================================
 Module              Owns
 ==================  ==============================================================
-``atc_hn_intake``   holding buffer with registered READY, room bits, slice and
-                    opcode checks, the request line into the data buffer
+``atc_hn_intake``   holding buffer with registered READY, tracker class quota,
+                    room bits, slice and opcode checks, the request line into
+                    the data buffer
 ``atc_hn_tracker``  64 entries, the line match and per-line queues, issue
                     arbiter, parks and wake-ups, plans, slice access and
                     completion requests, CompAck, retire
@@ -47,7 +48,8 @@ Module              Owns
 ``atc_hn_cmp``      ``m_cmp`` with its line from the data buffer, hold stage,
                     ``s_ack``
 ``atc_hn_dbuf``     80 lines with byte strobes, three write and two read ports
-``atc_hn_regs``     APB4 registers, error log, ``irq``
+``atc_hn_regs``     APB4 registers, error log, ``irq``, event counters,
+                    ``FILTER_INJECT``, ``TRK_QUOTA`` and ``BIB_QUOTA``
 ==================  ==============================================================
 
 Pipeline timing
@@ -60,9 +62,10 @@ handshake.
 =======  =================================================================
 Cycle    Work
 =======  =================================================================
-0        Request taken. With the holding buffer empty and an entry free,
-         it is allocated in the same cycle, its line written into the data
-         buffer slot and its entry linked as the head of its line
+0        Request taken. With the holding buffer empty and its class
+         allowed an entry, it is allocated in the same cycle, its line
+         written into the data buffer slot and its entry linked as the
+         head of its line
 Issue    The tracker offers the head on ``iss_*`` and the pipeline takes
          it (cycle 1)
 S1       Filter and NRU RAM read address is the set (cycle 2)
@@ -98,14 +101,16 @@ Intake to tracker
 
 ``alloc_ready`` is high while a tracker entry is free (from registered
 state), and ``alloc_idx`` is then the free entry that an allocation in this
-cycle takes. On ``alloc_valid && alloc_ready`` the entry is written with
+cycle takes. The intake raises ``alloc_valid`` only with ``alloc_ready``
+high, so every ``alloc_valid`` is an allocation. The entry is written with
 ``alloc_op``, ``alloc_src``, ``alloc_txn``, ``alloc_laddr`` and ``alloc_cls``,
 and the intake writes the request's line into data buffer slot ``alloc_idx``
 through its own port in the same cycle. ``alloc_err`` marks a request for
 another slice, the undefined opcode or a caching-only opcode from a
 non-caching node: its entry is never linked nor issued, and only completes
-with the error bit. The tracker gives ``free_count`` (registered) for the
-room bits.
+with the error bit. The tracker also gives ``free_count`` (registered). The
+intake keeps its own free count in its quota, which the intake checker holds
+equal to ``free_count``.
 
 Tracker and filter pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -223,6 +228,47 @@ Signal                 From, to     Meaning
 
 ``SNOOP`` counts the ``m_snp`` handshake and ``BACK_INV`` counts
 ``bib_alloc_valid``, both wired at the top.
+
+Intake
+------
+
+The intake reuses the slice's holding buffer ``atc_fe_hold`` and tracker
+quota ``atc_fe_quota``. The buffer is ordered by the 39-bit line address
+instead of the AXI ID (its ``ID_W`` parameter), and holds the opcode,
+source, transaction ID, the error mark, the line and its strobes as data.
+The quota has 64 entries and 7-bit fields, takes ``TRK_QUOTA`` on
+``cfg_trk_reserve`` and ``cfg_trk_max``, charges each allocation to the
+request's class, keeping the class of every entry by ``alloc_idx``, and
+releases it on ``ret_valid`` with ``ret_idx``, so the entry is free to its
+class from the cycle after the retire, as it is in the tracker.
+
+Each cycle the quota answers, from flops, which classes may take an entry
+in this cycle (``may_take``) and in the next (``may_take_next``), the latter
+from this cycle's allocation and release. The buffer lets the older waiting
+request enter when its class may, else the younger one when its class may
+and its line differs from the older one's, else the request of this cycle's
+handshake when its class may and no waiting request has its line. At most
+one request enters a cycle, so a new request that finds a waiting one
+leaving waits a cycle. Only lines are compared, yet a new request never
+enters while an older one of its class waits: that one would enter first
+unless its class may not take an entry, and one that waits behind its line
+fills the buffer with the request it waits for, so that a new request is
+taken only in a cycle in which another one enters. ``may_take`` is ANDed
+with ``alloc_ready``, which only confirms it, because the quota's free count
+equals the tracker's.
+
+READY and the room bits are computed from the next state of the buffer and
+``may_take_next``: READY when the buffer will have a free entry or one of its
+waiting requests will leave, and ``s_req_room`` as ``may_take_next`` while the
+buffer will be empty and zero otherwise. Both are ANDed with ``init_done``
+and ``rst_n``. A request refused by the slice or opcode check enters like any
+other and holds an entry of its class until its error completion retires.
+
+A new quota is on ``cfg_trk_*`` from the cycle after the write's access
+phase. The quota's class terms use it at once, and its pool term one cycle
+later because the unused reserve sum is registered, so ``may_take`` and the
+room bits follow the new quota from the third cycle after the access phase,
+within the fourth that the specification gives.
 
 Tracker
 -------
@@ -493,9 +539,28 @@ Registers
 
 As in the slice, every APB access is decoded in its setup phase and the read
 data and PSLVERR are registered, so the access phase completes without wait
-states. Five units report errors: intake, tracker (CompAck), snoop unit,
-memory manager and filter pipeline, in that order. Every error of a cycle is
-counted in ``ERR_COUNT``, and the first by that order is logged while the log
-is empty. An event in the cycle of a clearing write still counts, stays set
-or is logged. ``STATUS.IDLE`` is the AND of the idle outputs of the tracker,
-BIB, snoop unit and memory manager.
+states. Six error ports report errors: intake, tracker (CompAck), snoop
+unit, the memory manager's read errors (``mem_err_*``) and write errors
+(``mem_wr_err_*``), and filter pipeline, in that order. Every error of a
+cycle is counted in ``ERR_COUNT``, and the first by that order is logged
+while the log is empty. An event in the cycle of a clearing write still
+counts, stays set or is logged. ``STATUS.IDLE`` is the AND of the idle
+outputs of the tracker, BIB, snoop unit and memory manager.
+
+``ECC_UNCORR`` counts the cycles of the pipeline's error port, which reports
+only ``ERR_FILTER_UNCORR``, once a lookup. The event counters ``REQ[0..7]``,
+``FILTER_HIT``, ``FILTER_MISS``, ``SNOOP``, ``BACK_INV`` and ``DIRTY_RSP``
+are in ``atc_hn_regs_counters``, indexed by address bits [5:2] of their page
+(0x080 to 0x0B0). Each adds its event, one a cycle, to its value, or to zero
+in the cycle of a write to it, and saturates. ``REQ[k]`` counts
+``ev_req_valid`` with ``ev_req_op`` k, the ``s_req`` handshake.
+
+``FILTER_INJECT`` drives ``inj_single``, ``inj_double`` and ``inj_way`` from
+its flops. ``inj_used`` clears SINGLE and DOUBLE, and a write in the same
+cycle replaces all three fields instead.
+
+``TRK_QUOTA`` and ``BIB_QUOTA`` are two instances of the slice's
+``atc_regs_quota`` (7-bit fields, MAX at most 64 and reserves summing to at
+most 63; 5-bit fields, 16 and 15). The refusal is decided in the setup phase
+from the write data and a registered sum of the reserves, and a write that is
+taken changes the ``cfg_*`` outputs from the next cycle.

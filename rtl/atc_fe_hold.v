@@ -1,12 +1,12 @@
 // Two-entry holding buffer of one address channel in front of its trackers.
 // Each cycle one request enters a tracker: the oldest waiting one whose class
 // may take an entry, or else the request of this cycle's handshake when its
-// class may and no waiting request carries its ID. Entry 1 may pass entry 0
-// unless both carry the same ID. READY and the room bits are flops, computed
-// from the next state and the quota answer for the next cycle.
+// class may and no waiting request carries its ID (ID_W bits). Entry 1 may pass
+// entry 0 unless both carry the same ID. READY and room are registered.
 
 module atc_fe_hold #(
-    parameter DATA_W = 8
+    parameter DATA_W = 8,
+    parameter ID_W   = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,7 +16,7 @@ module atc_fe_hold #(
     input  wire              in_valid,
     output wire              in_ready,
     input  wire [       3:0] in_cls,
-    input  wire [       7:0] in_id,
+    input  wire [  ID_W-1:0] in_id,
     input  wire [DATA_W-1:0] in_data,
 
     // Quota answer for this cycle and the next
@@ -26,7 +26,7 @@ module atc_fe_hold #(
     // Request entering a tracker
     output reg              enter_valid,
     output reg [       3:0] enter_cls,
-    output reg [       7:0] enter_id,
+    output reg [  ID_W-1:0] enter_id,
     output reg [DATA_W-1:0] enter_data,
 
     output wire [15:0] room,
@@ -42,7 +42,7 @@ module atc_fe_hold #(
   reg  [        1:0] valid_reg;
   reg  [        1:0] valid_next;
   reg  [  CLS_W-1:0] cls_reg    [0:1];
-  reg  [ S_ID_W-1:0] id_reg     [0:1];
+  reg  [   ID_W-1:0] id_reg     [0:1];
   reg  [ DATA_W-1:0] data_reg   [0:1];
   reg                ready_reg;
   reg                ready_next;
@@ -58,7 +58,7 @@ module atc_fe_hold #(
   reg                keep_young;
   reg                push;
   reg  [  CLS_W-1:0] cls_next   [0:1];
-  reg  [ S_ID_W-1:0] id_next    [0:1];
+  reg  [   ID_W-1:0] id_next    [0:1];
   reg  [ DATA_W-1:0] data_next  [0:1];
   reg                leave_next;
 

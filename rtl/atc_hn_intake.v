@@ -1,9 +1,14 @@
-// Request intake: a two-entry holding buffer in arrival order in front of the
-// tracker. A request taken while the buffer is empty is allocated in its own
-// handshake cycle when a tracker entry is free, otherwise the oldest waiting
-// request is allocated first, so requests never pass each other. The slice
-// and opcode checks run at the handshake. At allocation the request's line
-// goes into the data buffer slot of its tracker entry.
+// Request intake: the slice's two-entry holding buffer (atc_fe_hold) ordered by
+// line address, in front of the tracker, with the slice's per-class quota
+// (atc_fe_quota) over the 64 tracker entries. Each cycle the oldest waiting
+// request whose class may take an entry enters the tracker, else the request
+// of this cycle's handshake when its class may and no waiting request has its
+// line, so an unloaded request enters in its handshake cycle. A waiting request
+// passes an older one of another class unless both are for the same line.
+// READY and the room bits are registered. The slice and opcode checks run at
+// the handshake, and a refused request takes an entry of its class like any
+// other. At entry the request's line goes into the data buffer slot of its
+// tracker entry.
 
 module atc_hn_intake (
     input wire       clk,
@@ -36,7 +41,10 @@ module atc_hn_intake (
     output wire [38:0] alloc_laddr,
     output wire [ 3:0] alloc_cls,
     output wire        alloc_err,
+    // The quota keeps its own free count, equal to the tracker's
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [ 6:0] trk_free_count,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Request line into the data buffer
     output wire         dbuf_wr_en,
@@ -49,12 +57,10 @@ module atc_hn_intake (
     output wire [55:0] err_rec,
 
     // Tracker quota
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [111:0] cfg_trk_reserve,
     input wire [111:0] cfg_trk_max,
     input wire         ret_valid,
     input wire [  5:0] ret_idx,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Request event for the counters
     output wire       ev_req_valid,
@@ -63,47 +69,38 @@ module atc_hn_intake (
 
   `include "atc_hn_defs.vh"
 
-  // Request fields kept per entry: op, src, txn, laddr, cls, err
-  localparam FIELD_W = HN_REQ_OP_W + HN_NODE_W + HN_TXN_W + HN_LADDR_W + HN_CLS_W + 1;
-  localparam ENTRY_W = FIELD_W + HN_LINE_W + HN_STRB_W;
+  // Fields held besides the class and the line: op, src, txn, err, line, strobes
+  localparam HOLD_W = HN_REQ_OP_W + HN_NODE_W + HN_TXN_W + 1 + HN_LINE_W + HN_STRB_W;
   localparam [HN_REQ_OP_W-1:0] REQ_UNDEFINED = 3'd7;
 
-  // Entries, 0 is the older
-  reg  [             1:0] valid_reg;
-  reg  [             1:0] valid_next;
-  reg  [     ENTRY_W-1:0] entry_reg     [0:1];
-  reg  [     ENTRY_W-1:0] entry_next    [0:1];
-  reg                     ready_reg;
-  reg                     ready_next;
-  reg                     room_reg;
-  reg                     room_next;
-
   // Request of this cycle, checked
+  wire                    accept_en;
   wire                    in_fire;
   wire                    wrong_slice;
   wire                    caching_op;
   wire                    bad_opcode;
   wire                    in_err;
   reg  [   HN_STRB_W-1:0] in_strb;
-  wire [     ENTRY_W-1:0] in_entry;
   wire [  HN_LADDR_W-1:0] in_laddr;
 
-  // Allocation
-  wire                    take_old;
-  wire                    take_in;
-  wire                    alloc_fire;
-  wire [     ENTRY_W-1:0] alloc_entry;
-  reg                     keep_old;
-  reg                     keep_young;
-  reg                     push;
-  reg                     leave_next;
+  // Quota answers. The tracker's free entry is part of the quota's answer,
+  // and alloc_ready only confirms it.
+  wire [  HN_CLASSES-1:0] quota_may_take;
+  wire [  HN_CLASSES-1:0] quota_may_take_next;
+  wire [  HN_CLASSES-1:0] may_take;
+
+  // Request entering the tracker
+  wire                    enter_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    hold_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Error record
   reg                     err_valid_reg;
   reg  [HN_ERR_REC_W-1:0] err_rec_reg;
   reg  [    HN_ERR_W-1:0] err_code;
 
-  assign s_req_ready = ready_reg && rst_n;
+  assign accept_en = init_done && rst_n;
   assign in_fire = s_req_valid && s_req_ready;
   assign in_laddr = s_req_addr[HN_ADDR_W-1:HN_SET_LSB];
 
@@ -125,79 +122,53 @@ module atc_hn_intake (
     endcase
   end
 
-  assign in_entry = {
-    s_req_opcode, s_req_src, s_req_txn_id, in_laddr, s_req_cls, in_err, s_req_data, in_strb
-  };
+  // Holding buffer, ordered by line
+  assign may_take = quota_may_take & {HN_CLASSES{alloc_ready}};
 
-  // Allocation, oldest first
-  assign take_old = valid_reg[0] && alloc_ready;
-  assign take_in = in_fire && !valid_reg[0] && alloc_ready;
-  assign alloc_valid = valid_reg[0] || in_fire;
-  assign alloc_fire = take_old || take_in;
-  assign alloc_entry = valid_reg[0] ? entry_reg[0] : in_entry;
-  assign {alloc_op, alloc_src, alloc_txn, alloc_laddr, alloc_cls, alloc_err} =
-      alloc_entry[ENTRY_W-1:HN_LINE_W+HN_STRB_W];
+  atc_fe_hold #(
+      .DATA_W(HOLD_W),
+      .ID_W  (HN_LADDR_W)
+  ) u_hold (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept_en    (accept_en),
+      .in_valid     (s_req_valid),
+      .in_ready     (s_req_ready),
+      .in_cls       (s_req_cls),
+      .in_id        (in_laddr),
+      .in_data      ({s_req_opcode, s_req_src, s_req_txn_id, in_err, s_req_data, in_strb}),
+      .may_take     (may_take),
+      .may_take_next(quota_may_take_next),
+      .enter_valid  (enter_valid),
+      .enter_cls    (alloc_cls),
+      .enter_id     (alloc_laddr),
+      .enter_data   ({alloc_op, alloc_src, alloc_txn, alloc_err, dbuf_wr_data, dbuf_wr_strb}),
+      .room         (s_req_room),
+      .empty        (hold_empty)
+  );
 
-  assign dbuf_wr_en = alloc_fire;
+  // Tracker quota: an entry is held from its entry until its retire
+  atc_fe_quota #(
+      .ENTRIES(HN_TRK),
+      .ENTRY_W(HN_TRK_W),
+      .QUOTA_W(HN_TRK_Q_W)
+  ) u_quota (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_reserve  (cfg_trk_reserve),
+      .cfg_max      (cfg_trk_max),
+      .alloc_valid  (enter_valid),
+      .alloc_cls    (alloc_cls),
+      .alloc_idx    (alloc_idx),
+      .release_valid(ret_valid),
+      .release_idx  (ret_idx),
+      .may_take     (quota_may_take),
+      .may_take_next(quota_may_take_next)
+  );
+
+  assign alloc_valid = enter_valid;
+  assign dbuf_wr_en  = enter_valid;
   assign dbuf_wr_idx = alloc_idx;
-  assign dbuf_wr_data = alloc_entry[HN_STRB_W+:HN_LINE_W];
-  assign dbuf_wr_strb = alloc_entry[HN_STRB_W-1:0];
-
-  // Next entries
-  always @* begin
-    keep_old = valid_reg[0] && !take_old;
-    keep_young = valid_reg[1];
-    push = in_fire && !take_in;
-    valid_next[0] = keep_old || keep_young || push;
-    valid_next[1] = (keep_old && keep_young) || ((keep_old || keep_young) && push);
-    if (keep_old) begin
-      entry_next[0] = entry_reg[0];
-    end else if (keep_young) begin
-      entry_next[0] = entry_reg[1];
-    end else begin
-      entry_next[0] = in_entry;
-    end
-    if (keep_old && keep_young) begin
-      entry_next[1] = entry_reg[1];
-    end else begin
-      entry_next[1] = in_entry;
-    end
-  end
-
-  // READY and room for the next cycle
-  // A full buffer takes a request only when its oldest entry is sure to
-  // leave next cycle. The tracker's free count can only grow apart from our
-  // own allocation, so one entry left after this cycle's allocation is
-  // enough. Room is given only while the buffer will be empty, because READY
-  // then holds one cycle later whatever arrives meanwhile.
-  always @* begin
-    leave_next = valid_next[0] && (trk_free_count > {{HN_TRK_W{1'b0}}, alloc_fire});
-    ready_next = init_done && (!valid_next[1] || leave_next);
-    room_next  = init_done && !valid_next[0];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_reg <= 2'b00;
-      ready_reg <= 1'b0;
-      room_reg  <= 1'b0;
-    end else begin
-      valid_reg <= valid_next;
-      ready_reg <= ready_next;
-      room_reg  <= room_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (valid_next[0]) begin
-      entry_reg[0] <= entry_next[0];
-    end
-    if (valid_next[1]) begin
-      entry_reg[1] <= entry_next[1];
-    end
-  end
-
-  assign s_req_room = {HN_CLASSES{room_reg && rst_n}};
 
   // Error log, one cycle after the handshake
   always @* begin
@@ -227,8 +198,7 @@ module atc_hn_intake (
   assign err_rec   = err_rec_reg;
 
   // Request event
-  assign ev_req_valid = s_req_valid && s_req_ready;
+  assign ev_req_valid = in_fire;
   assign ev_req_op = s_req_opcode;
-
 
 endmodule

@@ -64,9 +64,54 @@
 #define ATC_HN_ERR_ADDR_HI_CLEAR_SHIFT    31u
 #define ATC_HN_ERR_ADDR_HI_CLEAR_MASK     0x80000000u
 
-/* Corrected filter rows */
+/* Filter ECC: corrected rows, error injection, lookups with an
+   uncorrectable way. The counters saturate and any write clears them. */
 #define ATC_HN_ECC_CORR_OFFSET            0x040u
 #define ATC_HN_ECC_CORR_RESET             0x00000000u
+
+/* SINGLE and DOUBLE clear when the injection is applied */
+#define ATC_HN_FILTER_INJECT_OFFSET       0x044u
+#define ATC_HN_FILTER_INJECT_RESET        0x00000000u
+#define ATC_HN_FILTER_INJECT_SINGLE_SHIFT 0u
+#define ATC_HN_FILTER_INJECT_SINGLE_MASK  0x00000001u
+#define ATC_HN_FILTER_INJECT_DOUBLE_SHIFT 1u
+#define ATC_HN_FILTER_INJECT_DOUBLE_MASK  0x00000002u
+#define ATC_HN_FILTER_INJECT_WAY_SHIFT    4u
+#define ATC_HN_FILTER_INJECT_WAY_MASK     0x000000F0u
+
+#define ATC_HN_ECC_UNCORR_OFFSET          0x048u
+#define ATC_HN_ECC_UNCORR_RESET           0x00000000u
+
+/* Event counters, 32 bits, saturating, cleared by any write. REQ[k] counts
+   the requests of opcode k (0 to 7) accepted on s_req. */
+#define ATC_HN_REQ_OFFSET(k)              (0x080u + 4u * (uint32_t)(k))
+#define ATC_HN_FILTER_HIT_OFFSET          0x0A0u
+#define ATC_HN_FILTER_MISS_OFFSET         0x0A4u
+#define ATC_HN_SNOOP_OFFSET               0x0A8u
+#define ATC_HN_BACK_INV_OFFSET            0x0ACu
+#define ATC_HN_DIRTY_RSP_OFFSET           0x0B0u
+#define ATC_HN_COUNTER_RESET              0x00000000u
+
+/* Per-class quotas, c from 0 to 15. A write that makes MAX zero or larger
+   than the entry count, RESERVE larger than MAX, or the sum of all RESERVE
+   fields larger than RESERVE_SUM_MAX is refused with PSLVERR. */
+#define ATC_HN_TRK_QUOTA_OFFSET(c)        (0x100u + 4u * (uint32_t)(c))
+#define ATC_HN_TRK_QUOTA_RESET            0x00004001u
+#define ATC_HN_TRK_QUOTA_RESERVE_SHIFT    0u
+#define ATC_HN_TRK_QUOTA_RESERVE_MASK     0x0000007Fu
+#define ATC_HN_TRK_QUOTA_MAX_SHIFT        8u
+#define ATC_HN_TRK_QUOTA_MAX_MASK         0x00007F00u
+#define ATC_HN_TRK_QUOTA_ENTRIES          64u
+#define ATC_HN_TRK_QUOTA_RESERVE_SUM_MAX  63u
+
+#define ATC_HN_BIB_QUOTA_OFFSET(c)        (0x140u + 4u * (uint32_t)(c))
+#define ATC_HN_BIB_QUOTA_RESET            0x00001000u
+#define ATC_HN_BIB_QUOTA_RESERVE_SHIFT    0u
+#define ATC_HN_BIB_QUOTA_RESERVE_MASK     0x0000001Fu
+#define ATC_HN_BIB_QUOTA_MAX_SHIFT        8u
+#define ATC_HN_BIB_QUOTA_MAX_MASK         0x00001F00u
+#define ATC_HN_BIB_QUOTA_ENTRIES          16u
+#define ATC_HN_BIB_QUOTA_RESERVE_SUM_MAX  15u
 
 /* Error codes in ERR_INFO.CODE */
 #define ATC_HN_ERR_NONE                   0u
