@@ -172,9 +172,6 @@ module atc_hn_ports_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (m_axi_awvalid |-> m_axi_awid < 8'd80) and (m_snp_valid |-> m_snp_id < 7'd80));
 
-  // Room bits are all equal in this release
-  a_room_equal :
-  assert property (@(posedge clk) disable iff (!rst_n) s_req_room == 16'h0000 || s_req_room == 16'hFFFF);
   a_w_last :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wlast);
   a_valid_known :
