@@ -216,9 +216,10 @@ Signal                 From, to     Meaning
 ``ev_miss``            registers    not find, its line
 ``ev_dirty_rsp``       snoop unit,  a counted response carried dirty data
                        registers
-``mem_rd_err_*``,      memory       a slice read error and a slice write
+``mem_err_*``,         memory       a slice read error and a slice write
 ``mem_wr_err_*``       manager,     error, each with its own record, so that
-                       registers    both of one cycle are logged and counted
+                       registers    both of one cycle are logged and counted,
+                                    one cycle after the R or B
 =====================  ===========  ==========================================
 
 ``SNOOP`` counts the ``m_snp`` handshake and ``BACK_INV`` counts
@@ -437,7 +438,12 @@ A second dirty response     ``ERR_SRSP_DIRTY_TWICE``. The response counts and
 A response that counts clears its node's bit. Clean data after a dirty line
 of the same snoop is not written, so the dirty line survives in a BIB slot,
 which takes every byte. When the mask empties, the done is registered and
-raised in the next cycle, together with the data and dirty flags.
+raised in the next cycle, together with the data and dirty flags. A response
+that counts and carries ``s_srsp_data_valid`` with ``s_srsp_dirty`` raises
+``ev_dirty_rsp`` in the cycle it is counted, the cycle after its handshake,
+also when it is logged as ``ERR_SRSP_DIRTY_SHARED`` or
+``ERR_SRSP_DIRTY_TWICE`` and its line is discarded. A dropped response
+raises none.
 
 Memory manager
 --------------
@@ -457,9 +463,17 @@ through a queue of four slots. The line and strobes are read from the data
 buffer when the AW is chosen, not when it is accepted, so the slice may take
 AW and W in either order, and a write is chosen only while the queue has
 room. The W output has a hold stage like the completion unit's. R data goes
-straight into the data buffer. Read and write errors wait in a queue of four
-for the one error port. It only fills if both fail in more than three cycles
-running, and an error that finds it full is not logged.
+straight into the data buffer. Each R and each B with SLVERR or DECERR gives
+a one-cycle event with its record (code, the slot as ID, the slot's line),
+registered in the cycle after its handshake: read errors on ``err_*`` and
+write errors on ``wr_err_*``, so that a read error and a write error of one
+cycle are both reported and none is dropped, however many cycles in a row
+both fail. The manager is not idle while either event is out.
+
+The slot table's line and class are read at a slot index that is in range by
+construction: bit 6 selects the BIB slots 64 to 79 by the low four bits, and
+otherwise the low six bits select a tracker slot, so no read can pass slot 79.
+The snoop unit and the data buffer read their 80-entry tables the same way.
 
 Completion unit
 ---------------
@@ -478,7 +492,9 @@ Data buffer
 The buffer holds one line with byte strobes per slot in flops, because the
 RAM macros have no byte enables. Writes take effect in the next cycle and
 reads are registered (address in one cycle, data in the next), with the old
-contents on a write to the same slot. The intake port writes every allocated
+contents on a write to the same slot. The completion port reads tracker slots
+only, and the memory manager's port reads at an index in range by
+construction, as the manager's own table does. The intake port writes every allocated
 slot, with strobes chosen by opcode: the request's strobes for a WriteUnique,
 all ones for a WriteBack and none for every other request, so that a read
 never keeps the strobes of the slot's previous occupant. The snoop and

@@ -5,7 +5,8 @@
 // goes out in the next cycle. W follows AW order through a short queue of
 // slots: the line is read from the data buffer when the AW is chosen, not when
 // it is accepted, so the slice may take AW and W in either order. R data goes
-// straight into the data buffer.
+// straight into the data buffer. A read error and a write error each have an
+// error port of their own, so both of one cycle are reported.
 
 module atc_hn_memif (
     input wire       clk,
@@ -103,6 +104,7 @@ module atc_hn_memif (
     input wire [15:0] m_axi_awroom,
 
     output wire        idle,
+    // Slice read errors
     output wire        err_valid,
     output wire [55:0] err_rec,
 
@@ -120,8 +122,17 @@ module atc_hn_memif (
   localparam [HN_SID_W-1:0] LAST_SLOT = HN_SLOTS - 1;
   localparam WQ_DEPTH = 4;
   localparam WQ_W = 2;
-  localparam EQ_DEPTH = 4;
-  localparam EQ_W = 2;
+
+  // Slot index in range by construction: with bit 6 set only the low four
+  // bits count (BIB slots 64 to 79), else the low six (tracker slots). Every
+  // read of an 80-entry table goes through it, so no index passes slot 79.
+  function [HN_SID_W-1:0] slot_ix;
+    input [HN_SID_W-1:0] i;
+    begin
+      slot_ix = i[HN_SID_W-1] ? (HN_BIB_BASE | {{(HN_SID_W - HN_BIB_W) {1'b0}}, i[HN_BIB_W-1:0]}) :
+          {1'b0, i[HN_TRK_W-1:0]};
+    end
+  endfunction
 
   // Lowest requesting slot at or after start, else the lowest one, with a
   // found flag on top
@@ -236,19 +247,12 @@ module atc_hn_memif (
   wire                       b_err;
   wire    [    HN_SID_W-1:0] r_slot;
   wire    [    HN_SID_W-1:0] b_slot;
-  reg     [HN_ERR_REC_W-1:0] eq_reg             [0:EQ_DEPTH-1];
-  reg     [        EQ_W-1:0] eq_head_reg;
-  reg     [        EQ_W-1:0] eq_tail_reg;
-  reg     [          EQ_W:0] eq_count_reg;
-  wire                       eq_pop;
-  wire    [          EQ_W:0] eq_space;
-  wire                       r_push;
-  wire                       b_push;
-  wire    [        EQ_W-1:0] b_tail;
   wire    [HN_ERR_REC_W-1:0] r_err_rec;
   wire    [HN_ERR_REC_W-1:0] b_err_rec;
-  reg                        err_valid_reg;
-  reg     [HN_ERR_REC_W-1:0] err_rec_reg;
+  reg                        rd_err_valid_reg;
+  reg     [HN_ERR_REC_W-1:0] rd_err_rec_reg;
+  reg                        wr_err_valid_reg;
+  reg     [HN_ERR_REC_W-1:0] wr_err_rec_reg;
   integer                    slot;
 
   // Requests are always taken out of reset, because a slot has at most one
@@ -294,8 +298,8 @@ module atc_hn_memif (
   always @(posedge clk) begin
     if (ar_from_table) begin
       arid_reg <= ar_pick[HN_SID_W-1:0];
-      ar_laddr_reg <= laddr_reg[ar_pick[HN_SID_W-1:0]];
-      ar_cls_reg <= cls_reg[ar_pick[HN_SID_W-1:0]];
+      ar_laddr_reg <= laddr_reg[slot_ix(ar_pick[HN_SID_W-1:0])];
+      ar_cls_reg <= cls_reg[slot_ix(ar_pick[HN_SID_W-1:0])];
     end else if (ar_bypass) begin
       arid_reg <= ar_slot;
       ar_laddr_reg <= ar_laddr;
@@ -330,8 +334,8 @@ module atc_hn_memif (
   always @* begin
     if (aw_from_table) begin
       aw_load_slot  = aw_pick[HN_SID_W-1:0];
-      aw_load_laddr = laddr_reg[aw_pick[HN_SID_W-1:0]];
-      aw_load_cls   = cls_reg[aw_pick[HN_SID_W-1:0]];
+      aw_load_laddr = laddr_reg[slot_ix(aw_pick[HN_SID_W-1:0])];
+      aw_load_cls   = cls_reg[slot_ix(aw_pick[HN_SID_W-1:0])];
     end else if (aw_bypass_bib) begin
       aw_load_slot  = bib_slot;
       aw_load_laddr = bib_aw_laddr;
@@ -524,56 +528,43 @@ module atc_hn_memif (
   assign wr_done_id = b_slot;
   assign wr_done_err = m_axi_bresp[1];
 
-  // Error queue
-  // A read and a write error can meet in one cycle, so errors wait in a
-  // short queue for the one error port. It only fills if both fail in more
-  // than three cycles running, and an error that finds it full is not logged.
-  assign r_err_rec = {ERR_SLICE_READ, {HN_NODE_W{1'b0}}, 1'b0, r_slot, laddr_reg[r_slot]};
-  assign b_err_rec = {ERR_SLICE_WRITE, {HN_NODE_W{1'b0}}, 1'b0, b_slot, laddr_reg[b_slot]};
-  assign eq_pop = eq_count_reg != {(EQ_W + 1) {1'b0}};
-  assign eq_space = EQ_DEPTH[EQ_W:0] - eq_count_reg + {{EQ_W{1'b0}}, eq_pop};
-  assign r_push = r_err && (eq_space != {(EQ_W + 1) {1'b0}});
-  assign b_push = b_err && (eq_space > {{EQ_W{1'b0}}, r_push});
-  assign b_tail = eq_tail_reg + {{(EQ_W - 1) {1'b0}}, r_push};
+  // Errors
+  // Each R and B with SLVERR or DECERR is reported on its own port, registered
+  // one cycle after its handshake, so that a read error and a write error of
+  // one cycle are both reported and none is ever dropped, however many cycles
+  // in a row both fail.
+  assign r_err_rec = {
+    ERR_SLICE_READ, {HN_NODE_W{1'b0}}, 1'b0, r_slot, laddr_reg[slot_ix(r_slot)]
+  };
+  assign b_err_rec = {
+    ERR_SLICE_WRITE, {HN_NODE_W{1'b0}}, 1'b0, b_slot, laddr_reg[slot_ix(b_slot)]
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      eq_head_reg   <= {EQ_W{1'b0}};
-      eq_tail_reg   <= {EQ_W{1'b0}};
-      eq_count_reg  <= {(EQ_W + 1) {1'b0}};
-      err_valid_reg <= 1'b0;
+      rd_err_valid_reg <= 1'b0;
+      wr_err_valid_reg <= 1'b0;
     end else begin
-      if (eq_pop) begin
-        eq_head_reg <= eq_head_reg + 1'b1;
-      end
-      eq_tail_reg <= b_tail + {{(EQ_W - 1) {1'b0}}, b_push};
-      eq_count_reg <= eq_count_reg - {{EQ_W{1'b0}}, eq_pop} + {{EQ_W{1'b0}}, r_push} +
-          {{EQ_W{1'b0}}, b_push};
-      err_valid_reg <= eq_pop;
+      rd_err_valid_reg <= r_err;
+      wr_err_valid_reg <= b_err;
     end
   end
 
   always @(posedge clk) begin
-    if (r_push) begin
-      eq_reg[eq_tail_reg] <= r_err_rec;
+    if (r_err) begin
+      rd_err_rec_reg <= r_err_rec;
     end
-    if (b_push) begin
-      eq_reg[b_tail] <= b_err_rec;
-    end
-    if (eq_pop) begin
-      err_rec_reg <= eq_reg[eq_head_reg];
+    if (b_err) begin
+      wr_err_rec_reg <= b_err_rec;
     end
   end
 
-  assign err_valid = err_valid_reg;
-  assign err_rec = err_rec_reg;
+  assign err_valid = rd_err_valid_reg;
+  assign err_rec = rd_err_rec_reg;
+  assign wr_err_valid = wr_err_valid_reg;
+  assign wr_err_rec = wr_err_rec_reg;
 
   assign idle = !(|rd_wait_reg) && !(|rd_out_reg) && !(|wr_wait_reg) && !(|wr_out_reg) &&
-      wq_empty && !m_axi_wvalid && (eq_count_reg == {(EQ_W + 1) {1'b0}}) && !err_valid_reg;
-
-  // Write error port, not built yet
-  assign wr_err_valid = 1'b0;
-  assign wr_err_rec = 56'd0;
-
+      wq_empty && !m_axi_wvalid && !rd_err_valid_reg && !wr_err_valid_reg;
 
 endmodule

@@ -64,6 +64,17 @@ module atc_hn_snoop (
   localparam CNT_W = HN_SID_W + 1;
   localparam [HN_SID_W-1:0] LAST_SLOT = HN_SLOTS - 1;
 
+  // Slot index in range by construction: with bit 6 set only the low four
+  // bits count (BIB slots 64 to 79), else the low six (tracker slots). Every
+  // read of an 80-entry table goes through it, so no index passes slot 79.
+  function [HN_SID_W-1:0] slot_ix;
+    input [HN_SID_W-1:0] i;
+    begin
+      slot_ix = i[HN_SID_W-1] ? (HN_BIB_BASE | {{(HN_SID_W - HN_BIB_W) {1'b0}}, i[HN_BIB_W-1:0]}) :
+          {1'b0, i[HN_TRK_W-1:0]};
+    end
+  endfunction
+
   // Per-ID table
   reg     [ HN_SNP_OP_W-1:0] op_reg             [0:HN_SLOTS-1];
   reg     [   HN_CNODES-1:0] targets_reg        [0:HN_SLOTS-1];
@@ -128,7 +139,7 @@ module atc_hn_snoop (
 
   // Issue
   assign fifo_empty = count_reg == {CNT_W{1'b0}};
-  assign head_id = fifo_reg[head_reg];
+  assign head_id = fifo_reg[slot_ix(head_reg)];
   assign out_free = !out_valid_reg || m_snp_ready;
   assign pop = out_free && !fifo_empty;
   assign bypass = out_free && fifo_empty && req_valid;
@@ -160,9 +171,9 @@ module atc_hn_snoop (
     end
     if (pop) begin
       out_id_reg <= head_id;
-      out_op_reg <= op_reg[head_id];
-      out_targets_reg <= targets_reg[head_id];
-      out_laddr_reg <= laddr_reg[head_id];
+      out_op_reg <= op_reg[slot_ix(head_id)];
+      out_targets_reg <= targets_reg[slot_ix(head_id)];
+      out_laddr_reg <= laddr_reg[slot_ix(head_id)];
     end else if (bypass) begin
       out_id_reg <= req_id;
       out_op_reg <= req_op;
@@ -200,25 +211,26 @@ module atc_hn_snoop (
 
   // Response checks
   // IDs from outside may be past the last slot, so tables are read at a
-  // clamped slot and such a response never counts.
+  // clamped slot, in range by construction, and such a response never
+  // counts.
   // A dropped response leaves the mask alone. A dirty response that breaks
   // the rules still counts, but its line is discarded. Clean data after a
   // dirty line of the same snoop is not written, so the dirty line survives
   // in a BIB slot, which takes every byte.
   assign rsp_id_ok = rsp_id_reg <= LAST_SLOT;
   assign rsp_slot = rsp_id_ok ? rsp_id_reg : {HN_SID_W{1'b0}};
-  assign rsp_pending = rsp_id_ok ? pending_reg[rsp_slot] : {HN_CNODES{1'b0}};
+  assign rsp_pending = rsp_id_ok ? pending_reg[slot_ix(rsp_slot)] : {HN_CNODES{1'b0}};
   assign rsp_in_flight = rsp_pending != {HN_CNODES{1'b0}};
   assign rsp_bit = {{(HN_CNODES - 1) {1'b0}}, 1'b1} << rsp_src_reg;
   assign rsp_expected = |(rsp_pending & rsp_bit);
   assign rsp_counts = rsp_valid_reg && rsp_expected;
   assign rsp_mask_next = rsp_pending & ~rsp_bit;
-  assign rsp_dirty_shared = rsp_data_valid_reg && rsp_dirty_reg && !unique_reg[rsp_slot];
-  assign rsp_dirty_twice = rsp_data_valid_reg && rsp_dirty_reg && dirty_reg[rsp_slot];
+  assign rsp_dirty_shared = rsp_data_valid_reg && rsp_dirty_reg && !unique_reg[slot_ix(rsp_slot)];
+  assign rsp_dirty_twice = rsp_data_valid_reg && rsp_dirty_reg && dirty_reg[slot_ix(rsp_slot)];
   assign rsp_write = rsp_counts && rsp_data_valid_reg && !rsp_dirty_shared && !rsp_dirty_twice &&
-      (rsp_dirty_reg || !dirty_reg[rsp_slot]);
-  assign rsp_data_next = data_reg[rsp_slot] || rsp_write;
-  assign rsp_dirty_next = dirty_reg[rsp_slot] || (rsp_write && rsp_dirty_reg);
+      (rsp_dirty_reg || !dirty_reg[slot_ix(rsp_slot)]);
+  assign rsp_data_next = data_reg[slot_ix(rsp_slot)] || rsp_write;
+  assign rsp_dirty_next = dirty_reg[slot_ix(rsp_slot)] || (rsp_write && rsp_dirty_reg);
   assign rsp_done = rsp_counts && (rsp_mask_next == {HN_CNODES{1'b0}});
 
   always @* begin
@@ -310,7 +322,7 @@ module atc_hn_snoop (
       rsp_src_reg,
       1'b0,
       rsp_id_reg,
-      rsp_in_flight ? laddr_reg[rsp_slot] : {HN_LADDR_W{1'b0}}
+      rsp_in_flight ? laddr_reg[slot_ix(rsp_slot)] : {HN_LADDR_W{1'b0}}
     };
   end
 
@@ -322,8 +334,9 @@ module atc_hn_snoop (
   assign err_rec = err_rec_reg;
   assign idle = (busy_count_reg == {CNT_W{1'b0}}) && !rsp_valid_reg && !done_valid_reg;
 
-  // Dirty response event, not built yet
-  assign ev_dirty_rsp = 1'b0;
-
+  // A response that counts as an answer and carries dirty data, in the cycle
+  // it is counted, also one logged as ERR_SRSP_DIRTY_SHARED or
+  // ERR_SRSP_DIRTY_TWICE whose line is discarded
+  assign ev_dirty_rsp = rsp_counts && rsp_data_valid_reg && rsp_dirty_reg;
 
 endmodule

@@ -1,5 +1,5 @@
 // Bound checker for the memory manager: request contract, AXI4 handshakes
-// and fields, room gating, W order and lines, responses and the error log
+// and fields, room gating, W order and lines, responses and the error ports
 
 module atc_hn_memif_chk (
     input logic         clk,
@@ -76,6 +76,8 @@ module atc_hn_memif_chk (
     input logic         idle,
     input logic         err_valid,
     input logic [ 55:0] err_rec,
+    input logic         wr_err_valid,
+    input logic [ 55:0] wr_err_rec,
     // Internal: the write chosen for AW, whose line is read in this order
     input logic         aw_load,
     input logic [  6:0] aw_load_slot
@@ -168,9 +170,19 @@ module atc_hn_memif_chk (
   int unsigned line_count;
   logic read_pending;
 
-  // Errors still to be logged
-  logic [55:0] err_q[QUEUE];
-  int unsigned err_count;
+  // The error record each R and B with SLVERR or DECERR must give, one cycle
+  // after its handshake: code, node 0, the slot as ID and the slot's line
+  logic [55:0] r_err_expect;
+  logic [55:0] b_err_expect;
+
+  assign r_err_expect = {4'd3, 5'd0, 1'b0, m_axi_rid[6:0], laddr[m_axi_rid[6:0]]};
+  assign b_err_expect = {4'd4, 5'd0, 1'b0, m_axi_bid[6:0], laddr[m_axi_bid[6:0]]};
+
+  // Errors reported and errors due, counted from reset
+  int unsigned rd_errs_due;
+  int unsigned wr_errs_due;
+  int unsigned rd_errs_seen;
+  int unsigned wr_errs_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -181,10 +193,12 @@ module atc_hn_memif_chk (
       aw_count <= 0;
       line_count <= 0;
       read_pending <= 1'b0;
-      err_count <= 0;
+      rd_errs_due <= 0;
+      wr_errs_due <= 0;
+      rd_errs_seen <= 0;
+      wr_errs_seen <= 0;
     end else begin
       automatic int unsigned n;
-      automatic int unsigned e;
 
       if (ar_fire) begin
         rd_state[7'(ar_idx)] <= WAITING;
@@ -235,21 +249,11 @@ module atc_hn_memif_chk (
       line_count   <= n;
       read_pending <= dbuf_rd_en;
 
-      // Errors in the order the port sees them, reads first
-      e = err_count;
-      if (err_valid) begin
-        for (int i = 0; i + 1 < QUEUE; i++) err_q[i] <= err_q[i+1];
-        e = e - 1;
-      end
-      if (r_fire && m_axi_rresp[1]) begin
-        err_q[e] <= {4'd3, 5'd0, 1'b0, m_axi_rid[6:0], laddr[m_axi_rid[6:0]]};
-        e = e + 1;
-      end
-      if (b_fire && m_axi_bresp[1]) begin
-        err_q[e] <= {4'd4, 5'd0, 1'b0, m_axi_bid[6:0], laddr[m_axi_bid[6:0]]};
-        e = e + 1;
-      end
-      err_count <= e;
+      // Error events, for the count at idle
+      if (r_fire && m_axi_rresp[1]) rd_errs_due <= rd_errs_due + 1;
+      if (b_fire && m_axi_bresp[1]) wr_errs_due <= wr_errs_due + 1;
+      if (err_valid) rd_errs_seen <= rd_errs_seen + 1;
+      if (wr_err_valid) wr_errs_seen <= wr_errs_seen + 1;
     end
   end
 
@@ -378,17 +382,36 @@ module atc_hn_memif_chk (
       wr_done_valid == b_fire &&
       (!b_fire || (wr_done_id == m_axi_bid[6:0] && wr_done_err == m_axi_bresp[1])));
 
-  // Error log in order, none lost
-  a_err_rec :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid |-> err_count > 0 && err_rec == err_q[0]);
+  // Errors: every R with SLVERR or DECERR gives exactly one read error event,
+  // and every such B exactly one write error event, each in the cycle after
+  // its handshake with its own record, and no event comes without one. A
+  // read and a write error of one cycle are both reported, in every cycle.
+  a_rd_err :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 err_valid == $past(
+      r_fire && m_axi_rresp[1]
+  ) && (!err_valid || err_rec == $past(
+      r_err_expect
+  )));
 
-  a_err_backlog :
-  assert property (@(posedge clk) disable iff (!rst_n) err_count <= 4);
+  a_wr_err :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 wr_err_valid == $past(
+      b_fire && m_axi_bresp[1]
+  ) && (!wr_err_valid || wr_err_rec == $past(
+      b_err_expect
+  )));
+
+  // None due in the first cycle out of reset, when nothing was taken before
+  a_err_after_reset :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !err_valid && !wr_err_valid);
+
+  // Every error due has been reported once the manager is idle
+  a_err_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> rd_errs_seen == rd_errs_due && wr_errs_seen == wr_errs_due);
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> err_count == 0 && aw_count == 0 && line_count == 0 && !read_pending);
+      idle |-> aw_count == 0 && line_count == 0 && !read_pending);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_idle
     a_idle_slot :
@@ -406,7 +429,8 @@ module atc_hn_memif_chk (
         m_axi_bready,
         dbuf_rd_en,
         idle,
-        err_valid
+        err_valid,
+        wr_err_valid
       }
   ));
 

@@ -1,6 +1,6 @@
 // Bound checker for the snoop unit: request contract, m_snp order and
 // handshake, and an own model of the response masks that predicts every
-// done, error and line written
+// done, error, dirty response event and line written
 
 module atc_hn_snoop_chk (
     input logic         clk,
@@ -35,7 +35,8 @@ module atc_hn_snoop_chk (
     input logic         done_dirty,
     input logic         idle,
     input logic         err_valid,
-    input logic [ 55:0] err_rec
+    input logic [ 55:0] err_rec,
+    input logic         ev_dirty_rsp
 );
 
   localparam int SLOTS = 80;
@@ -199,6 +200,15 @@ module atc_hn_snoop_chk (
       {rsp_code, 1'b0, s_srsp_src, 1'b0, s_srsp_id}, 2
   )));
 
+  // A response that counts as an answer and carries dirty data gives one
+  // event in the cycle it is counted, one after its handshake, also when it
+  // is logged as ERR_SRSP_DIRTY_SHARED or ERR_SRSP_DIRTY_TWICE. A dropped
+  // response gives none.
+  a_dirty_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 ev_dirty_rsp == $past(
+      rsp_fire && rsp_ok && s_srsp_data_valid && s_srsp_dirty
+  ));
+
   a_err_laddr :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_fire && rsp_code != 4'd0 |-> ##2 err_rec[38:0] == $past(
@@ -223,7 +233,7 @@ module atc_hn_snoop_chk (
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {m_snp_valid, s_srsp_ready, dbuf_wr_en, done_valid, err_valid, idle}
+      {m_snp_valid, s_srsp_ready, dbuf_wr_en, done_valid, err_valid, idle, ev_dirty_rsp}
   ));
 
 endmodule

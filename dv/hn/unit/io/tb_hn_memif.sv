@@ -54,6 +54,8 @@ module tb_hn_memif;
   logic         idle;
   logic         err_valid;
   logic [ 55:0] err_rec;
+  logic         wr_err_valid;
+  logic [ 55:0] wr_err_rec;
 
   // AXI4
   logic         m_axi_arvalid;
@@ -172,7 +174,9 @@ module tb_hn_memif;
       .m_axi_awroom (m_axi_awroom),
       .idle         (idle),
       .err_valid    (err_valid),
-      .err_rec      (err_rec)
+      .err_rec      (err_rec),
+      .wr_err_valid (wr_err_valid),
+      .wr_err_rec   (wr_err_rec)
   );
 
   int errors = 0;
@@ -211,6 +215,17 @@ module tb_hn_memif;
   int read_errors = 0;
   int write_errors = 0;
   int errors_logged = 0;
+  int read_errors_logged = 0;
+  int write_errors_logged = 0;
+
+  // Error records due in the next cycle, and the longest run of cycles in
+  // which both an R and a B failed
+  logic rd_err_due = 1'b0;
+  logic wr_err_due = 1'b0;
+  logic [55:0] rd_err_expect;
+  logic [55:0] wr_err_expect;
+  int both_fail_run = 0;
+  int both_fail_longest = 0;
 
   // Slice side
   int order_mode = ORDER_FREE;
@@ -299,7 +314,26 @@ module tb_hn_memif;
         fail("write done without B");
       end
 
-      if (err_valid) errors_logged++;
+      // Error events, one cycle after their R or B, each on its own port
+      if (err_valid != rd_err_due) fail("read error event");
+      else if (err_valid && err_rec != rd_err_expect)
+        fail($sformatf("read error record %h, expected %h", err_rec, rd_err_expect));
+      if (wr_err_valid != wr_err_due) fail("write error event");
+      else if (wr_err_valid && wr_err_rec != wr_err_expect)
+        fail($sformatf("write error record %h, expected %h", wr_err_rec, wr_err_expect));
+      if (err_valid) read_errors_logged++;
+      if (wr_err_valid) write_errors_logged++;
+      errors_logged = read_errors_logged + write_errors_logged;
+      rd_err_due = m_axi_rvalid && m_axi_rready && m_axi_rresp[1];
+      wr_err_due = m_axi_bvalid && m_axi_bready && m_axi_bresp[1];
+      rd_err_expect = {4'd3, 5'd0, 1'b0, m_axi_rid[6:0], slot_laddr[m_axi_rid[6:0]]};
+      wr_err_expect = {4'd4, 5'd0, 1'b0, m_axi_bid[6:0], slot_laddr[m_axi_bid[6:0]]};
+      both_fail_run = (rd_err_due && wr_err_due) ? both_fail_run + 1 : 0;
+      if (both_fail_run > both_fail_longest) both_fail_longest = both_fail_run;
+    end else begin
+      rd_err_due = 1'b0;
+      wr_err_due = 1'b0;
+      both_fail_run = 0;
     end
   end
 
@@ -384,7 +418,11 @@ module tb_hn_memif;
         m_axi_bvalid <= 1'b1;
         m_axi_bid <= aw_accepted.pop_front();
         w_accepted--;
-        m_axi_bresp <= ($urandom_range(0, 99) < error_percent) ? 2'b10 : 2'b00;
+        m_axi_bresp <= ($urandom_range(
+            0, 99
+        ) < error_percent) ? ($urandom_range(
+            0, 1
+        ) ? 2'b10 : 2'b11) : 2'b00;
       end
     end
   end
@@ -508,6 +546,8 @@ module tb_hn_memif;
     write_busy = '0;
     reads_asked = reads_done;
     writes_asked = writes_done;
+    read_errors_logged = read_errors;
+    write_errors_logged = write_errors;
     errors_logged = read_errors + write_errors;
     w_checked = writes_done;
     rst_n = 1'b1;
@@ -615,8 +655,29 @@ module tb_hn_memif;
            ));
     drain();
 
-    if (read_errors + write_errors != errors_logged) begin
-      fail($sformatf("%0d slice errors, %0d logged", read_errors + write_errors, errors_logged));
+    // Every R and B fails, with one of each in most cycles: the old shared
+    // queue of four lost errors after three such cycles in a row
+    order_mode = ORDER_FREE;
+    ready_percent = 100;
+    delay_max = 2;
+    error_percent = 100;
+    b_percent = 100;
+    request_percent = 100;
+    both_fail_longest = 0;
+    run(STREAM_CYCLES);
+    if (both_fail_longest < 16)
+      fail($sformatf("error storm: at most %0d cycles in a row with both an R and a B error",
+                     both_fail_longest));
+    drain();
+
+    if (read_errors != read_errors_logged || write_errors != write_errors_logged) begin
+      fail($sformatf(
+           "%0d read and %0d write errors, %0d and %0d reported",
+           read_errors,
+           write_errors,
+           read_errors_logged,
+           write_errors_logged
+           ));
     end
     if (w_checked != writes_done) fail("W lines checked");
 

@@ -42,6 +42,7 @@ module tb_hn_snoop;
   logic         idle;
   logic         err_valid;
   logic [ 55:0] err_rec;
+  logic         ev_dirty_rsp;
 
   atc_hn_snoop u_snoop (
       .clk              (clk),
@@ -77,7 +78,8 @@ module tb_hn_snoop;
       .done_dirty       (done_dirty),
       .idle             (idle),
       .err_valid        (err_valid),
-      .err_rec          (err_rec)
+      .err_rec          (err_rec),
+      .ev_dirty_rsp     (ev_dirty_rsp)
   );
 
   int errors = 0;
@@ -121,6 +123,12 @@ module tb_hn_snoop;
   int dones = 0;
   int errors_expected = 0;
   int errors_seen = 0;
+  // Counted responses with dirty data: expected, seen, and the event due in
+  // the cycle after a handshake
+  int dirty_expected = 0;
+  int dirty_seen = 0;
+  int dirty_logged = 0;
+  logic dirty_due = 1'b0;
   int bogus_percent = 3;
   int request_percent = 40;
   int ready_percent = 70;
@@ -157,8 +165,18 @@ module tb_hn_snoop;
         end
       end
 
+      // Dirty response event, in the cycle after the handshake that counts
+      if (ev_dirty_rsp != dirty_due) fail("dirty response event");
+      if (ev_dirty_rsp) dirty_seen++;
+      dirty_due = 1'b0;
+
       // Response taken: predict from the rules what it does
       if (s_srsp_valid && s_srsp_ready) begin
+        if (!presented.bogus && presented.data_valid && presented.dirty) begin
+          dirty_due = 1'b1;
+          dirty_expected++;
+          if (!unique_bit[presented.id] || expect_dirty[presented.id]) dirty_logged++;
+        end
         if (presented.bogus) begin
           errors_expected++;
         end else if (presented.data_valid && presented.dirty && !unique_bit[presented.id]) begin
@@ -285,6 +303,8 @@ module tb_hn_snoop;
     presenting = 1'b0;
     in_flight = '0;
     errors_seen = errors_expected;
+    dirty_seen = dirty_expected;
+    dirty_due = 1'b0;
     @(posedge clk);
     #1 rst_n = 1'b1;
     #1;
@@ -303,10 +323,15 @@ module tb_hn_snoop;
     if (errors_seen != errors_expected) begin
       fail($sformatf("%0d errors logged, %0d expected", errors_seen, errors_expected));
     end
+    if (dirty_seen != dirty_expected) begin
+      fail($sformatf("%0d dirty response events, %0d expected", dirty_seen, dirty_expected));
+    end
+    if (dirty_logged == 0) fail("no dirty response that was also logged as an error");
     if (requests < CYCLES / 10) fail("too few snoops");
 
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
-    $display("PASS: %0d snoops done, %0d response errors logged", dones, errors_seen);
+    $display("PASS: %0d snoops done, %0d response errors logged, %0d dirty responses (%0d also errors)",
+             dones, errors_seen, dirty_seen, dirty_logged);
     $finish;
   end
 
