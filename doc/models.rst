@@ -155,10 +155,139 @@ transaction is active on a line in the BIB, that a line is valid in one way
 at most, that a busy way keeps its line, that a line has one active
 transaction and its requests become active in arrival order, that every
 parked entry still has a reason to wait, and that from every state all
-requests can complete. It explores 441,859 states in about a minute.
+requests can complete.
 
-Three constants remove one rule each, and every one of them makes the model
-fail in seconds:
+Reservations
+^^^^^^^^^^^^
+
+The model also has the two reservations of "Bounded waits". A request waits
+for a BIB entry from a lookup that ends with it parked on the full BIB, or
+held back by the BIB reservation, and for a way from a lookup that ends with
+it parked on the set, or held back by the way reservation, until one of its
+lookups ends active or parked on its line's BIB entry. A free reservation
+goes to the oldest waiting request (entries enter the tracker in index
+order) in the cycle it becomes free or up to ``RESV_GAP`` (2) cycles later,
+chosen freely (in one cycle for both when both wait), and a parked holder is
+then made ready to issue. The holder keeps it through a park for the other
+resource and gives it up when a lookup ends active or parked on a BIB
+entry. While the BIB reservation is
+held, another request takes a BIB entry only when two are free, so with the
+model's one entry never, and the holder takes one when one is free. While
+the way reservation is held, another request that would allocate in the set
+waits as if every way were busy. A request held back by a reservation parks
+on the set or the full BIB as before, and is woken by a retire or a BIB
+free, or by getting the reservation itself.
+
+Besides the rules above, the model checks that a reservation is held only
+by a request that waits for its resource, that a waiting request is a head
+that is not active, that a free reservation with requests waiting is
+assigned within ``RESV_GAP`` cycles, that a parked entry has a wake-up to
+come (a way holder's retire or a BIB free, or else the reservation), and two
+properties of the holders, checked in S3:
+
+* the holder of the way reservation finds a way at every lookup that starts
+  after a transaction holding a way of its set has retired while it held the
+  reservation, and
+* the holder of the BIB reservation finds a BIB entry at every lookup that
+  starts after a BIB entry was freed while it held the reservation.
+
+These are the bounds that the specification claims. Together with "every
+request can complete" (a Rumur liveness property: from every reachable
+state a state in which every request has completed can be reached), which
+is the model's deadlock check, they say that a holder is served at its
+first lookup after its event and that nothing can wait for ever. Rumur's
+own deadlock detection (``stuck``) never fires here, because the clock rule
+is always enabled. The liveness property is not a fairness proof: it says
+that completion stays reachable, not that every run gets there, and the
+bound on a holder's wait comes from the two assertions.
+
+Findings
+^^^^^^^^
+
+The reservation rules as the specification states them fail in two ways.
+The model therefore has two more rules, on by default, which the
+specification does not have yet:
+
+* ``HOLD_HITS``. While the way reservation of a set is held, a lookup of
+  another request that would make a way of the set busy by a hit (every
+  opcode but WriteUnique, WriteBack and Evict, whose hit frees the entry)
+  waits too, parked on the set, as a held-back allocation does.
+* ``ONE_HOLDER``. The two reservations have one holder: the oldest request
+  that waits for a BIB entry or for a way gets both.
+
+Without ``HOLD_HITS`` (three requests, the default size, about a minute):
+a one-way set, empty at the start. Entry 0 (ReadShared of line 0) allocates
+way 0. Entry 1 (ReadShared of line 1) finds the way busy, parks on the set
+and gets the way reservation. Entry 2 (ReadShared of line 0) waits behind
+entry 0. Entry 0 retires, which wakes entry 1 and makes entry 2 the head of
+line 0. Entry 2 is issued one cycle before entry 1, hits line 0 and makes
+way 0 busy again, and entry 1's lookup, which started after the retire,
+parks on the set once more. With a stream of requests to the lines of the
+set (a hot line read by many nodes in turn) this repeats, so the holder's
+wait has no bound, although it holds the reservation. Only allocations are
+held back, and every hit takes the way that a retire freed before the
+holder can.
+
+Without ``ONE_HOLDER`` (the run of ``SCENARIO``, below): a one-way set in
+which way 0 holds line 0, and four requests. Entry 0 allocates line 1 and
+evicts line 0 to the BIB. Entry 2 (ReadOnce of line 1) waits behind it, and
+entry 1 (ReadShared of line 2) and entry 3 (ReadShared of line 3) are
+issued. Entry 0 retires. Entry 3 finds the BIB full and waits for a BIB
+entry; entry 2 hits line 1 and makes the way busy; entry 1 finds the way
+busy and waits for a way. The BIB reservation goes to entry 3 and the way
+reservation to entry 1. Entry 2 retires and the BIB entry is freed in the
+same cycle. Entry 1 then finds the way free but needs a BIB entry, and as it
+does not hold the BIB reservation it needs two free, and parks on the full
+BIB keeping the way reservation. Entry 3 is held back by entry 1's way
+reservation and parks on the set keeping the BIB reservation. The BIB is
+empty and no transaction holds a way, so neither is ever woken: a deadlock
+(the liveness property fails). With a sixteen-entry BIB the way holder goes
+on once two entries are free at one of its lookups, but its wait is then
+bounded only by the BIB traffic of other requests, which the two-free rule
+does not hold back from it, and the BIB holder waits on it throughout. The
+specification's "it may then wait for a BIB entry, holding both
+reservations" assumes that the way holder gets the BIB reservation, which
+another request of its set may hold.
+
+With both rules the model passes at the default size and the scenario
+passes. ``HOLD_HITS`` costs little: when the holder parks, every way of its
+set is busy, so the only hits it holds back are those of the next request of
+a line whose transaction has just retired, and they wait for the next
+retire of a way holder in the set, or for the reservation themselves.
+``ONE_HOLDER`` holds back the set of a request that waits only for a BIB
+entry. The specification must state rules to this effect, or others that
+pass the model.
+
+Runs and figures
+^^^^^^^^^^^^^^^^
+
+At the default size (three requests, three lines, one or two ways, one BIB
+entry) the model explores 328,055 states. ``make model`` ran it in 165
+seconds on two threads on a machine loaded about three times over (load
+average 25 on 8 cores), of which the exploration took about a third and the
+liveness check the rest; on an idle machine it takes about a minute and a
+half. Before the reservations it explored 441,859 states in about a minute.
+It now also forgets the line and kind of a retired entry, which merges
+states, and takes an arrival as one rule parameter of ten values instead of
+three parameters of eighteen combinations, which keeps the guards evaluated
+per state to about what they were despite the new parameter for the
+assignment.
+
+``SCENARIO`` (set it true with ENTRIES 4 and LINES 4) runs only the four
+requests of the deadlock above, in every timing, in a one-way set: 33,453
+states in about 15 seconds with both rules, and the deadlock in about 30
+seconds without ``ONE_HOLDER``. Two larger runs outside ``make model``:
+three requests over four lines passes completely (1,180,118 states, 15
+minutes on the loaded machine, liveness included), and four requests over
+three lines explores 6.76 million states in 29 minutes with every invariant
+and both holder checks kept, but its liveness check proves about 30 states a
+second and was stopped, so for four requests only the scenario shows that
+every request can complete.
+
+Constants that remove one rule each, and the failure each gives (at the
+default size in about 20 seconds for the first three and one to one and a
+half minutes for the next three; the last with ``SCENARIO`` in about half a
+minute):
 
 =====================  ====================================================
 Constant set false     Failure
@@ -166,25 +295,53 @@ Constant set false     Failure
 ``VICTIM_COMPARE``     way 0 holds line 0, an allocation of line 1 evicts it
                        to the BIB, and a WriteBack of line 0 issued in the
                        next cycle becomes active while the BIB holds line 0
-``REISSUE``            a one-way set, and the entry that holds its way
-                       retires in the cycle in which an allocation for
-                       another line is in S3, which parks on the set with
-                       no way holder left to wake it
+``REISSUE``            way 0 holds line 0, an allocation of line 1 evicts it
+                       to the BIB, and a request of line 0 one cycle behind
+                       parks on that BIB entry in the cycle in which the
+                       entry is freed, so nothing wakes it (the park on the
+                       set with no way holder left, which the model found
+                       first before, is the same fault)
 ``FORWARD``            a WriteBack of line 0 frees way 0 in S3, and an
                        allocation of line 1 one cycle behind it still sees
                        line 0 there and evicts it to the BIB while the
                        WriteBack is active
+``HOLD_HITS``          the hit that takes the freed way before the way
+                       holder, as above
+``HOLD_ALLOC``         with ``ONE_HOLDER`` false: entry 1 holds the way
+                       reservation of a one-way set, and an allocation of
+                       entry 2 that was in flight at the retire takes the
+                       way first and evicts its line to the BIB
+``BIB_TWO_FREE``       with ``ONE_HOLDER`` false: entry 2 holds the BIB
+                       reservation, the BIB entry is freed, and entry 1,
+                       whose line that entry held, misses and takes the one
+                       free entry before entry 2's next lookup
+``ONE_HOLDER``         the deadlock above, with ``SCENARIO``
 =====================  ====================================================
+
+With ``ONE_HOLDER`` true, ``HOLD_ALLOC`` and ``BIB_TWO_FREE`` each cover for
+the other in a one-set model (the holder holds both, and a request that
+would take the freed way or BIB entry needs the other one too), so each
+fails only with ``ONE_HOLDER`` false.
 
 With a one-entry BIB the case of H3 in which the late request allocates
 parks on the full BIB instead. It is the request that does not allocate
 (ReadOnce, WriteUnique, WriteBack, Evict) that goes wrong without the
 compare, so the compare must apply to every opcode.
 
+It leaves out more than one set (so a reservation's "other sets are not
+affected" and the two reservations of requests in different sets are not
+checked), classes, the BIB and tracker quotas and the class's right to take
+a BIB entry, NRU, and the decision table beyond the three kinds. With one
+BIB entry the two-free rule means that no other request takes an entry
+while the BIB reservation is held. The issue arbiter is any ready head, so
+the model does not rely on the holder being issued first.
+
 Home node results
 ~~~~~~~~~~~~~~~~~
 
-Both models pass. With completions sent before the snoop responses (H2),
+Both models pass, the pipeline model with the two rules that its findings
+add to the reservations (see Findings above). With completions sent before
+the snoop responses (H2),
 the messages model fails on single writer or many readers. It found one
 case that the requester rules do not cover. A node holds line X in M,
 evicts it, and sends WriteBack X. It then misses on X again and sends
