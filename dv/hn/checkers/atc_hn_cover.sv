@@ -57,7 +57,11 @@ module atc_hn_cover #(
     input logic                s3_hit,
     input logic [  56-SET_W:0] s3_entry,
     input logic                s3_prev_victim,
-    input logic                intake_held,
+    input logic [         1:0] hold_valid,
+    input logic [         2:0] hold_op_0,
+    input logic [         2:0] hold_op_1,
+    input logic [         4:0] hold_src_0,
+    input logic [         4:0] hold_src_1,
     input logic [        63:0] trk_valid,
     input logic [        63:0] trk_head,
     input logic [        63:0] trk_link,
@@ -165,7 +169,7 @@ module atc_hn_cover #(
   logic [63:0] parked_on_finish;
   logic [63:0] upgrade_held;
   logic [63:0] write_unique_held;
-  logic [63:0] ack_owed_by_node;
+  logic [ 1:0] ack_owed_by_node;
   logic        link_write_back_read;
   logic        link_other_class;
   logic        write_back_waits;
@@ -201,7 +205,6 @@ module atc_hn_cover #(
       upgrade_held[i] = snoop_wait_reg[i] >= HOLD_LONG && trk_op[i] == REQ_UPGRADE &&
           !trk_plan[i][PLAN_CMP_OP];
       write_unique_held[i] = snoop_wait_reg[i] >= HOLD_LONG && trk_op[i] == REQ_WRITE_UNIQUE;
-      ack_owed_by_node[i] = trk_valid[i] && trk_ack_need[i] && trk_src[i] == alloc_src;
       if (trk_link[i] && trk_op[i] == REQ_WRITE_BACK && trk_src[i] == alloc_src &&
           alloc_op == REQ_READ_SHARED) begin
         link_write_back_read = 1'b1;
@@ -209,7 +212,13 @@ module atc_hn_cover #(
       end
     end
     for (int k = 0; k < 16; k++) bib_count += 5'(bib_valid[k]);
-    write_back_waits = intake_held && alloc_op == REQ_WRITE_BACK && !alloc_fire;
+    ack_owed_by_node = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (trk_valid[i] && trk_ack_need[i] && trk_src[i] == hold_src_0) ack_owed_by_node[0] = 1'b1;
+      if (trk_valid[i] && trk_ack_need[i] && trk_src[i] == hold_src_1) ack_owed_by_node[1] = 1'b1;
+    end
+    write_back_waits = (hold_valid[0] && hold_op_0 == REQ_WRITE_BACK && ack_owed_by_node[0]) ||
+        (hold_valid[1] && hold_op_1 == REQ_WRITE_BACK && ack_owed_by_node[1]);
   end
 
   // Snoop waits, earlier parks and previous events
@@ -327,7 +336,7 @@ module atc_hn_cover #(
   cov_h3_victim_next_nonalloc: cover property (@(posedge clk) disable iff (!rst_n)
       s3_valid && s3_prev_victim && s3_op >= REQ_READ_ONCE);
   cov_h4_write_back_behind_ack: cover property (@(posedge clk) disable iff (!rst_n)
-      write_back_waits && |ack_owed_by_node);
+      write_back_waits);
   cov_h5_evict_b2b: cover property (@(posedge clk) disable iff (!rst_n)
       bib_alloc_valid && bib_alloc_prev_reg);
   cov_h6_read_strobes: cover property (@(posedge clk) disable iff (!rst_n)
@@ -355,7 +364,12 @@ bind atc_hn atc_hn_cover #(.SET_W(SET_W)) u_cover (
     .s3_hit(u_pipe.hit_any),
     .s3_entry(u_pipe.hit_entry),
     .s3_prev_victim(u_pipe.prev_victim_match),
-    .intake_held(u_intake.valid_reg[0]),
+    // Opcode and node lead the holding buffer's data
+    .hold_valid(u_intake.u_hold.valid_reg),
+    .hold_op_0(u_intake.u_hold.data_reg[0][592:590]),
+    .hold_op_1(u_intake.u_hold.data_reg[1][592:590]),
+    .hold_src_0(u_intake.u_hold.data_reg[0][589:585]),
+    .hold_src_1(u_intake.u_hold.data_reg[1][589:585]),
     .trk_valid(u_tracker.valid_reg),
     .trk_head(u_tracker.head_reg),
     .trk_link(u_tracker.link_oh),
