@@ -48,8 +48,9 @@ evaluation code is compiled at ``-O1`` and the rest at ``-O0``, where its
 test build has ``-O0`` throughout. That doubles the build time (7.6
 processor minutes instead of 3.4) and makes the tests five times faster
 (``hn_perf_cmp`` in 12 s instead of 62 s), which saves about a sixth of the
-processor time. The RAM and SECDED files that
-both blocks use are counted with the slice only.
+processor time. The files that both blocks use
+(the RAM, SECDED, holding buffer and quota modules) are counted with the
+slice only.
 
 Verilator places line points on procedural blocks only, so continuous
 assignments and instances are not counted, and a file of pure wiring

@@ -1180,14 +1180,13 @@ Reservation                  taken by a request that waited for a BIB entry,
                              a way after a wait for one; another lookup
                              waiting for a BIB entry while one is free, and
                              another lookup of the holder's set waiting
-Tracker maximum              for each of the 16 classes, its room bit low
-                             while another class's is high
+Tracker maximum              for each of the 16 classes, the class holding
+                             its ``TRK_QUOTA.MAX`` tracker entries, read from
+                             the intake's quota counts
 ===========================  =================================================
 
 ``ERR_SRSP_DIRTY_TWICE`` has no point, because the ports cannot produce it
-(see Not verified yet). Until the tracker quota is built, all room bits are
-equal, and the tracker maximum points stand for a class at its
-``TRK_QUOTA.MAX``.
+(see Not verified yet).
 
 The rows of the design review get one or two points each, as far as one
 cycle's signals can show the case.

@@ -11,7 +11,6 @@ module atc_hn_cover #(
     input logic                s_req_ready,
     input logic [         2:0] s_req_opcode,
     input logic [        63:0] s_req_strb,
-    input logic [        15:0] s_req_room,
     input logic                m_cmp_valid,
     input logic                m_cmp_ready,
     input logic [         5:0] m_cmp_home_id,
@@ -57,6 +56,8 @@ module atc_hn_cover #(
     input logic                s3_hit,
     input logic [  56-SET_W:0] s3_entry,
     input logic                s3_prev_victim,
+    input logic [       111:0] cfg_trk_max,
+    input logic [       111:0] trk_held,
     input logic [         1:0] hold_valid,
     input logic [         2:0] hold_op_0,
     input logic [         2:0] hold_op_1,
@@ -305,25 +306,41 @@ module atc_hn_cover #(
   cov_resv_holds_set: cover property (@(posedge clk) disable iff (!rst_n)
       other_lookup_waits && s3_set == resv_set);
 
-  // A class at its tracker maximum while another has room. Written out one
-  // a line, because the coverage file merges cover statements that share a
-  // source line.
-  cov_class_max_0: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[0] && |s_req_room);
-  cov_class_max_1: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[1] && |s_req_room);
-  cov_class_max_2: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[2] && |s_req_room);
-  cov_class_max_3: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[3] && |s_req_room);
-  cov_class_max_4: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[4] && |s_req_room);
-  cov_class_max_5: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[5] && |s_req_room);
-  cov_class_max_6: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[6] && |s_req_room);
-  cov_class_max_7: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[7] && |s_req_room);
-  cov_class_max_8: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[8] && |s_req_room);
-  cov_class_max_9: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[9] && |s_req_room);
-  cov_class_max_10: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[10] && |s_req_room);
-  cov_class_max_11: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[11] && |s_req_room);
-  cov_class_max_12: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[12] && |s_req_room);
-  cov_class_max_13: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[13] && |s_req_room);
-  cov_class_max_14: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[14] && |s_req_room);
-  cov_class_max_15: cover property (@(posedge clk) disable iff (!rst_n) !s_req_room[15] && |s_req_room);
+  // Each class holding its TRK_QUOTA.MAX tracker entries. Written out one
+  // statement at a time, because the coverage file merges cover statements
+  // that share a source line.
+  cov_class_max_0: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[0*7+:7] >= cfg_trk_max[0*7+:7]);
+  cov_class_max_1: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[1*7+:7] >= cfg_trk_max[1*7+:7]);
+  cov_class_max_2: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[2*7+:7] >= cfg_trk_max[2*7+:7]);
+  cov_class_max_3: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[3*7+:7] >= cfg_trk_max[3*7+:7]);
+  cov_class_max_4: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[4*7+:7] >= cfg_trk_max[4*7+:7]);
+  cov_class_max_5: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[5*7+:7] >= cfg_trk_max[5*7+:7]);
+  cov_class_max_6: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[6*7+:7] >= cfg_trk_max[6*7+:7]);
+  cov_class_max_7: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[7*7+:7] >= cfg_trk_max[7*7+:7]);
+  cov_class_max_8: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[8*7+:7] >= cfg_trk_max[8*7+:7]);
+  cov_class_max_9: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[9*7+:7] >= cfg_trk_max[9*7+:7]);
+  cov_class_max_10: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[10*7+:7] >= cfg_trk_max[10*7+:7]);
+  cov_class_max_11: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[11*7+:7] >= cfg_trk_max[11*7+:7]);
+  cov_class_max_12: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[12*7+:7] >= cfg_trk_max[12*7+:7]);
+  cov_class_max_13: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[13*7+:7] >= cfg_trk_max[13*7+:7]);
+  cov_class_max_14: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[14*7+:7] >= cfg_trk_max[14*7+:7]);
+  cov_class_max_15: cover property (@(posedge clk) disable iff (!rst_n)
+      trk_held[15*7+:7] >= cfg_trk_max[15*7+:7]);
 
   // Design review rows H1 to H11
   cov_h1_third_in_line: cover property (@(posedge clk) disable iff (!rst_n) |(trk_link & ~trk_head));
@@ -364,6 +381,7 @@ bind atc_hn atc_hn_cover #(.SET_W(SET_W)) u_cover (
     .s3_hit(u_pipe.hit_any),
     .s3_entry(u_pipe.hit_entry),
     .s3_prev_victim(u_pipe.prev_victim_match),
+    .trk_held(u_intake.u_quota.held_reg),
     // Opcode and node lead the holding buffer's data
     .hold_valid(u_intake.u_hold.valid_reg),
     .hold_op_0(u_intake.u_hold.data_reg[0][592:590]),
