@@ -173,35 +173,35 @@ a test that moved. We have not traced which.
 Home node results
 ~~~~~~~~~~~~~~~~~
 
-Measured with ``make -j2 coverage JOBS=4`` at commit 4030ebe, on an
-eight-core machine shared with other jobs. The 26 tests of the ``SET_W`` 2
-build passed, and the two full-size tests were skipped. The home node's
-build took 9 minutes of wall time beside the slice's tests, and its tests
-33 seconds (125 seconds of test time over four jobs, at most 14 seconds for
-one test). Built alone, the home node's coverage build takes about 7.6
-processor minutes, so on CI's two cores we expect its part of ``make -j2
-coverage`` to add about five minutes. That has not been run on a two-core
-machine.
+Measured with ``make coverage-hn JOBS=4`` at commit 91e98de, on an
+eight-core machine shared with other jobs, after the intake's class quotas
+and the new registers were merged. The 26 tests of the ``SET_W`` 2 build
+passed, and the two full-size tests were skipped. The build took about 4.5
+minutes of wall time and the tests 48 seconds (at most 14 seconds for one
+test), 11.5 processor minutes in all. In ``make -j2 coverage JOBS=4`` at
+commit 4030ebe the home node's part ran beside the slice's tests and took
+9.6 minutes. On CI's two cores we expect the home node to add about five
+minutes to the target, which has not been run on a two-core machine.
 
-========================  ===============  ===============
-File                      Lines            Branches
-========================  ===============  ===============
-atc_hn_intake.v           29/29            16/16
-atc_hn_tracker.v          148/148          38/38
-atc_hn_decide.v           89/89            14/14
-atc_hn_pipe.v             160/162          38/38
-atc_hn_bib.v              37/37            20/20
-atc_hn_snoop.v            42/42            40/40
-atc_hn_memif.v            49/49            79/80
-atc_hn_cmp.v              15/15            16/16
-atc_hn_dbuf.v             19/19            8/8
-atc_hn_regs.v             53/54            17/18
-atc_hn.v                  no               code
-Total                     641/644 99.5%    286/288 99.3%
-========================  ===============  ===============
+==========================  ===============  ===============
+File                        Lines            Branches
+==========================  ===============  ===============
+atc_hn_intake.v             11/11            6/6
+atc_hn_tracker.v            148/148          38/38
+atc_hn_decide.v             89/89            14/14
+atc_hn_pipe.v               160/162          38/38
+atc_hn_bib.v                37/37            20/20
+atc_hn_snoop.v              45/45            42/42
+atc_hn_memif.v              52/52            77/78
+atc_hn_cmp.v                15/15            16/16
+atc_hn_dbuf.v               22/22            10/10
+atc_hn_regs_counters.v      20/20            7/8
+atc_hn_regs.v               61/82            19/22
+atc_hn.v                    no               code
+Total                       660/683 96.6%    287/292 98.3%
+==========================  ===============  ===============
 
-The lines and branches that no test reaches are reachable, and each needs a
-test.
+Everything that no test reaches can be reached, and each needs a test.
 
 ============================  ===================================================
 Where                         What reaches it
@@ -212,17 +212,26 @@ Where                         What reaches it
 ``atc_hn_memif.v``, the AW    A write of BIB entry 15 (slot 79) that waits in
 pointer wrap after slot 79    the write table because AWREADY or its class's
                               room bit is low, so again a full BIB
-``atc_hn_regs.v``, the        An APB read of an undefined address, such as
-``default`` read arm          0x008, which must return zero with PSLVERR
+``atc_hn_regs.v``, reads and  APB reads of ``FILTER_INJECT``, ``ECC_UNCORR``,
+writes of the new registers   the event counters, ``TRK_QUOTA`` and
+                              ``BIB_QUOTA``, writes to the counters and the
+                              quotas (a refused quota write among them), a
+                              write to ``FILTER_INJECT``, and a read of an
+                              undefined address such as 0x008
+``atc_hn_regs_counters.v``,   A write that clears an event counter
+the clearing write
 ============================  ===================================================
 
-Of the 105 cover points, 76 were hit. Of the 29 missed, 22 wait for
-features that are not built: the 16 tracker maximum points (the tracker
-quota) and the 6 reservation points. The other 7 need tests.
+Of the 105 cover points, 75 were hit. Of the 30 missed, 6 wait for a
+feature that is not built, the reservation. The other 24 need tests.
 
 =====================================  =======================================
 Missed point                           What reaches it
 =====================================  =======================================
+``cov_class_max_0`` to                 Each class held at its
+``cov_class_max_15``                   ``TRK_QUOTA.MAX``, for example with
+                                       MAX set to 2 and three requests of the
+                                       class in flight
 ``cov_bib_full``, ``cov_park_full``,   A full BIB as above, then one held
 ``cov_wake_full``                      response released, so that the free
                                        wakes the parked allocation
@@ -236,7 +245,14 @@ Missed point                           What reaches it
                                        write of the dirty data
 ``cov_slice_write_error_bib``          A back-invalidation of a dirty victim,
                                        with SLVERR on the BIB entry's write
+Upgrade on Unique of the requester     An Upgrade looked up while the filter
+(decision table cell)                  holds its line as Unique of the
+                                       requester
 =====================================  =======================================
+
+The Upgrade cell was hit four times by random traffic at commit 52a663b,
+before the intake changed, and no directed test builds it. We have not
+traced which sequence of the requester models produced it.
 
 ``hn_bib_two_frees`` does not reach the case of design review H7 inside the
 BIB, although it lines up the B and the last snoop response at the ports.
