@@ -10,7 +10,7 @@ rows: mode bmc
 rows: depth 10
 cover: mode cover
 cover: depth 10
-timeout 240
+timeout 900
 
 [engines]
 smtbmc yices

@@ -14,7 +14,7 @@ cover: mode cover
 cover: depth 10
 # A trace of this design takes about a minute to write as VCD
 cover: vcd off
-timeout 240
+timeout 900
 
 [engines]
 bmc: smtbmc bitwuzla

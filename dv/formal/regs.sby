@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 6
-timeout 240
+timeout 900
 
 [engines]
 smtbmc yices

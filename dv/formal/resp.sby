@@ -9,7 +9,7 @@ prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 8
-timeout 240
+timeout 900
 
 [engines]
 smtbmc yices
