@@ -1,5 +1,5 @@
--- Home node filter pipeline of one set, cycle by cycle, with the BIB and
--- way reservations of the bounded waits
+-- Home node filter pipeline of one set, cycle by cycle, with the reservation
+-- of the bounded waits
 
 const
   ENTRIES: 3;
@@ -13,27 +13,10 @@ const
   REISSUE: true;
   -- Set false to remove the forwarding of S3's row to S1 and S2
   FORWARD: true;
-  -- Cycles between the release of a reservation and its assignment, at most
-  RESV_GAP: 2;
-  -- Set false to let another request take a BIB entry while the BIB
-  -- reservation is held and only one is free
-  BIB_TWO_FREE: true;
-  -- Set false to let another request allocate in the set while the way
-  -- reservation is held
-  HOLD_ALLOC: true;
-  -- Set false for the way reservation as the specification states it, which
-  -- holds back only allocations: then a hit of another request can make the
-  -- way that a retire freed busy again before the holder's lookup
-  HOLD_HITS: true;
-  -- Set false for two reservations held apart, as the specification states
-  -- them: then the way reservation's holder can wait for a BIB entry while
-  -- another request of its set holds the BIB reservation and waits for a
-  -- way. True gives both to one holder, the oldest request that waits for
-  -- either resource.
-  ONE_HOLDER: true;
-  -- Set true, with ENTRIES 4 and LINES 4, to run only the four requests of
-  -- scenario_arrival in a one-way set, in every timing (see doc/models.rst)
-  SCENARIO: false;
+  -- Set false to hold back only the allocations of the holder's set, as the
+  -- first form of the scheme did: then a hit of another request can make the
+  -- way that a retire freed busy again before the holder's lookup (H14)
+  HOLD_SET: true;
 
 type
   entry_t: 0..ENTRIES-1;
@@ -49,8 +32,10 @@ type
   -- FREE: a hit that invalidates the entry (WriteUnique, WriteBack, Evict)
   -- PLAIN: a hit or miss that leaves the entry as it is
   kind_t: enum { ALLOC, FREE, PLAIN };
+  -- parked on its line's BIB entry, on the set, on the full BIB, or on the
+  -- reservation of another request
   est_t: enum { E_NONE, E_WAIT, E_READY, E_FLIGHT, E_PARK_BIB, E_PARK_SET,
-                E_PARK_FULL, E_ACTIVE, E_DONE };
+                E_PARK_FULL, E_PARK_RESV, E_ACTIVE, E_DONE };
 
   entry_e: record
     st: est_t;
@@ -61,11 +46,10 @@ type
     way: way_t;
     bib: bib_t;
     woke: boolean;
-    -- waits for a BIB entry or for a way (see Bounded waits)
-    wait_bib: boolean;
-    wait_way: boolean;
+    -- waits for a resource (see Bounded waits)
+    waiting: boolean;
     -- while it holds the reservation: a BIB free, or the retire of a way
-    -- holder of its set, has come
+    -- holder, has come
     seen_free: boolean;
     seen_ret: boolean;
     -- the lookup in flight started after such an event
@@ -110,12 +94,8 @@ var
   last_victim: victim_e;
   -- 1 for a one-way set, 2 for a two-way set, fixed by the start state
   ways_used: 1..WAYS;
-  -- Holders of the BIB and the way reservation (ENTRIES for none), and the
-  -- cycles each has been free while requests wait for its resource
-  resv_bib: entry_or_none;
-  resv_way: entry_or_none;
-  gap_bib: 0..RESV_GAP;
-  gap_way: 0..RESV_GAP;
+  -- reservation holder, ENTRIES for none
+  resv: entry_or_none;
 
 procedure clear_stage(var s: stage_e);
 begin
@@ -139,38 +119,36 @@ begin
   error "no free BIB entry";
 end;
 
-function bib_free_count(): 0..BIBS;
-var n: 0..BIBS;
-begin
-  n := 0;
-  for b: bib_t do if !bib[b].valid then n := n + 1; end; end;
-  return n;
-end;
-
--- Oldest request that waits for a BIB entry (for_bib true) or a way, or with
--- ONE_HOLDER for either, ENTRIES for none. Entries enter the tracker in index
--- order.
-function oldest_waiter(for_bib: boolean): entry_or_none;
+-- Entries enter the tracker in index order
+function oldest_waiting(): entry_or_none;
 begin
   for i: entry_t do
-    if ((for_bib | ONE_HOLDER) & entry[i].wait_bib) | ((!for_bib | ONE_HOLDER) & entry[i].wait_way)
-    then
-      return i;
-    end;
+    if entry[i].waiting then return i; end;
   end;
   return ENTRIES;
 end;
 
--- A lookup of e ended active or waiting for its line in the BIB: it waits
--- for neither resource and gives up any reservation it holds
-procedure release(e: entry_t);
+function parked(i: entry_t): boolean;
 begin
-  entry[e].wait_bib := false;
-  entry[e].wait_way := false;
+  return entry[i].st = E_PARK_SET | entry[i].st = E_PARK_FULL | entry[i].st = E_PARK_RESV;
+end;
+
+-- A lookup of e ended active or on its line's BIB entry. The holder gives up
+-- the reservation, and its release wakes every waiting request.
+procedure stop_waiting(e: entry_t);
+begin
+  entry[e].waiting := false;
   entry[e].seen_free := false;
   entry[e].seen_ret := false;
-  if resv_bib = e then resv_bib := ENTRIES; end;
-  if resv_way = e then resv_way := ENTRIES; end;
+  if resv = e then
+    resv := ENTRIES;
+    for i: entry_t do
+      if entry[i].waiting then
+        if parked(i) then entry[i].st := E_READY; end;
+        if entry[i].st = E_FLIGHT then entry[i].woke := true; end;
+      end;
+    end;
+  end;
 end;
 
 procedure park(e: entry_t; st: est_t);
@@ -194,7 +172,6 @@ var
   found: boolean;
   v: way_t;
   b: bib_t;
-  held: boolean;
 begin
   e := s3.e;
   l := entry[e].line;
@@ -202,13 +179,13 @@ begin
 
   if VICTIM_COMPARE & last_victim.valid & last_victim.line = l then
     entry[e].bib := last_victim.bib;
-    release(e);
+    stop_waiting(e);
     park(e, E_PARK_BIB);
     return;
   end;
   if s3.bib_hit then
     entry[e].bib := s3.bib;
-    release(e);
+    stop_waiting(e);
     park(e, E_PARK_BIB);
     return;
   end;
@@ -218,43 +195,37 @@ begin
     if s3.row[i].valid & s3.row[i].line = l then hit := true; w := i; end;
   end;
 
-  -- While another request holds the way reservation of the set, an
-  -- allocation waits as if every way were busy, and with HOLD_HITS so does a
-  -- hit that would make its way busy
-  held := resv_way < ENTRIES & resv_way != e;
-  if HOLD_HITS & held & hit & entry[e].kind != FREE then
-    entry[e].wait_way := true;
-    park(e, E_PARK_SET);
+  -- Holder status is taken here, at the decision. A lookup held back by the
+  -- reservation is not repeated on a wake-up, because only the release
+  -- lets it go on.
+  if resv < ENTRIES & resv != e & (HOLD_SET | (!hit & entry[e].kind = ALLOC)) then
+    entry[e].waiting := true;
+    entry[e].st := E_PARK_RESV;
     return;
   end;
 
   if !hit & entry[e].kind = ALLOC then
     -- victim: lowest invalid way, else lowest way that is not busy
     found := false;
-    if !(HOLD_ALLOC & held) then
-      for i: way_t do
-        if !found & i < ways_used & !s3.row[i].valid then found := true; v := i; end;
-      end;
-      for i: way_t do
-        if !found & i < ways_used & !s3.busy[i] then found := true; v := i; end;
-      end;
+    for i: way_t do
+      if !found & i < ways_used & !s3.row[i].valid then found := true; v := i; end;
+    end;
+    for i: way_t do
+      if !found & i < ways_used & !s3.busy[i] then found := true; v := i; end;
     end;
     if !found then
-      if resv_way = e & entry[e].lk_ret then
-        error "the way reservation's holder found no way at its first lookup after a retire";
+      if resv = e & entry[e].lk_ret then
+        error "the holder found no way at its first lookup after a retire";
       end;
-      entry[e].wait_way := true;
+      entry[e].waiting := true;
       park(e, E_PARK_SET);
       return;
     end;
-    -- The BIB holder takes an entry when one is free, another request only
-    -- when two are free while the reservation is held
-    if s3.row[v].valid &
-       (bib_full() | (BIB_TWO_FREE & resv_bib < ENTRIES & resv_bib != e & bib_free_count() < 2)) then
-      if resv_bib = e & entry[e].lk_free then
-        error "the BIB reservation's holder found no BIB entry at its first lookup after a free";
+    if s3.row[v].valid & bib_full() then
+      if resv = e & entry[e].lk_free then
+        error "the holder found no BIB entry at its first lookup after a free";
       end;
-      entry[e].wait_bib := true;
+      entry[e].waiting := true;
       park(e, E_PARK_FULL);
       return;
     end;
@@ -279,7 +250,7 @@ begin
       error "a line's requests made active out of arrival order";
     end;
   end;
-  release(e);
+  stop_waiting(e);
   entry[e].st := E_ACTIVE;
   entry[e].holds_way := false;
   if hit then
@@ -297,8 +268,7 @@ end;
 -- One clock. The environment's events of this cycle: an arrival, a retire,
 -- a BIB free and an issue, each optional.
 procedure clock(arrive: boolean; al: line_t; ak: kind_t;
-                ret: entry_or_none; bf: bib_or_none; iss: entry_or_none;
-                g: boolean);
+                ret: entry_or_none; bf: bib_or_none; iss: entry_or_none);
 var
   row: row_t;
   pre: row_t;
@@ -308,6 +278,8 @@ var
   next3: stage_e;
   tail: entry_or_none;
   woke: boolean;
+  free_before: boolean;
+  way_ret: boolean;
 begin
   pre := ram;
   row := ram;
@@ -316,6 +288,9 @@ begin
   undefine victim.bib;
   made_busy := WAYS;
   woke := ret < ENTRIES | bf < BIBS;
+  free_before := resv = ENTRIES;
+  way_ret := false;
+  if ret < ENTRIES then way_ret := entry[ret].holds_way; end;
 
   -- a wake-up in any cycle from issue to S3 re-issues the lookup
   if woke then
@@ -324,20 +299,23 @@ begin
     end;
   end;
 
-  -- events that a reservation's holder has been waiting for
-  if bf < BIBS & resv_bib < ENTRIES then entry[resv_bib].seen_free := true; end;
-  if ret < ENTRIES & resv_way < ENTRIES then
-    if entry[ret].holds_way then entry[resv_way].seen_ret := true; end;
+  -- events that the holder has been waiting for
+  if resv < ENTRIES then
+    if bf < BIBS then entry[resv].seen_free := true; end;
+    if way_ret then entry[resv].seen_ret := true; end;
   end;
 
-  -- wake-ups reach the entries parked before this cycle
+  -- wake-ups reach the entries parked before this cycle. While the
+  -- reservation is held they wake only the holder.
   for i: entry_t do
-    if bf < BIBS & (entry[i].st = E_PARK_FULL | (entry[i].st = E_PARK_BIB & entry[i].bib = bf)) then
+    if bf < BIBS & entry[i].st = E_PARK_BIB & entry[i].bib = bf then
       entry[i].st := E_READY;
       undefine entry[i].bib;
     end;
-    if ret < ENTRIES & entry[i].st = E_PARK_SET & entry[ret].holds_way then
-      entry[i].st := E_READY;
+    if resv = ENTRIES | resv = i then
+      if (bf < BIBS & entry[i].st = E_PARK_FULL) | (way_ret & entry[i].st = E_PARK_SET) then
+        entry[i].st := E_READY;
+      end;
     end;
   end;
 
@@ -407,8 +385,7 @@ begin
     entry[arrived].succ := ENTRIES;
     entry[arrived].holds_way := false;
     entry[arrived].woke := false;
-    entry[arrived].wait_bib := false;
-    entry[arrived].wait_way := false;
+    entry[arrived].waiting := false;
     entry[arrived].seen_free := false;
     entry[arrived].seen_ret := false;
     entry[arrived].lk_free := false;
@@ -442,37 +419,16 @@ begin
     s1.e := iss;
   end;
 
-  -- A free reservation goes to the oldest request that waits for its
-  -- resource, in this cycle (g) or at the latest RESV_GAP cycles after it
-  -- became free with requests waiting. A parked holder is made ready to
-  -- look the filter up again at once.
-  if resv_bib = ENTRIES & oldest_waiter(true) < ENTRIES then
-    if g | gap_bib = RESV_GAP then
-      resv_bib := oldest_waiter(true);
-      gap_bib := 0;
-      if entry[resv_bib].st = E_PARK_FULL | entry[resv_bib].st = E_PARK_SET then
-        entry[resv_bib].st := E_READY;
-        undefine entry[resv_bib].bib;
-      end;
-    else
-      gap_bib := gap_bib + 1;
+  -- A reservation that was free in this cycle goes to the oldest waiting
+  -- request, so a release is followed by one cycle without a holder. The
+  -- holder is looked up again, and a lookup of it already in flight is
+  -- repeated if it ends waiting.
+  if free_before then
+    resv := oldest_waiting();
+    if resv < ENTRIES then
+      if parked(resv) then entry[resv].st := E_READY; end;
+      if entry[resv].st = E_FLIGHT then entry[resv].woke := true; end;
     end;
-  else
-    gap_bib := 0;
-  end;
-  if resv_way = ENTRIES & oldest_waiter(false) < ENTRIES then
-    if g | gap_way = RESV_GAP then
-      resv_way := oldest_waiter(false);
-      gap_way := 0;
-      if entry[resv_way].st = E_PARK_FULL | entry[resv_way].st = E_PARK_SET then
-        entry[resv_way].st := E_READY;
-        undefine entry[resv_way].bib;
-      end;
-    else
-      gap_way := gap_way + 1;
-    end;
-  else
-    gap_way := 0;
   end;
 end;
 
@@ -490,18 +446,14 @@ ruleset two_ways: boolean; valid0: boolean; valid1: boolean do
       undefine entry[i].way;
       undefine entry[i].bib;
       entry[i].woke := false;
-      entry[i].wait_bib := false;
-      entry[i].wait_way := false;
+      entry[i].waiting := false;
       entry[i].seen_free := false;
       entry[i].seen_ret := false;
       entry[i].lk_free := false;
       entry[i].lk_ret := false;
     end;
     arrived := 0;
-    resv_bib := ENTRIES;
-    resv_way := ENTRIES;
-    gap_bib := 0;
-    gap_way := 0;
+    resv := ENTRIES;
     for w: way_t do
       ram[w].valid := false;
       undefine ram[w].line;
@@ -537,38 +489,18 @@ begin
   return PLAIN;
 end;
 
--- The scenario: way 0 may hold line 0. Entry 0 allocates line 1, entry 1
--- (B) allocates line 2, entry 2 reads line 1 without allocating (a ReadOnce
--- that makes its way busy) and entry 3 (A) allocates line 3.
-function scenario_arrival(i: entry_or_none): arrival_or_none;
-begin
-  if i = 0 then return 3; end;
-  if i = 1 then return 6; end;
-  if i = 2 then return 5; end;
-  if i = 3 then return 9; end;
-  return ARRIVALS;
-end;
-
-assume "the scenario's set has one way"
-  SCENARIO -> ways_used = 1;
-
-ruleset a: arrival_or_none; ret: entry_or_none; bf: bib_or_none; iss: entry_or_none;
-        g: boolean do
+ruleset a: arrival_or_none; ret: entry_or_none; bf: bib_or_none; iss: entry_or_none do
   rule "clock"
     (a < ARRIVALS -> arrived < ENTRIES)
     & (ret < ENTRIES -> entry[ret].st = E_ACTIVE)
     & (bf < BIBS -> bib[bf].valid)
     & (iss < ENTRIES -> entry[iss].st = E_READY)
-    -- an early assignment only while a reservation is free and someone waits
-    & (g -> ((resv_bib = ENTRIES & oldest_waiter(true) < ENTRIES)
-             | (resv_way = ENTRIES & oldest_waiter(false) < ENTRIES)))
-    & (SCENARIO & a < ARRIVALS -> a = scenario_arrival(arrived))
   ==>
   begin
     if a < ARRIVALS then
-      clock(true, a / 3, arrival_kind(a), ret, bf, iss, g);
+      clock(true, a / 3, arrival_kind(a), ret, bf, iss);
     else
-      clock(false, 0, ALLOC, ret, bf, iss, g);
+      clock(false, 0, ALLOC, ret, bf, iss);
     end;
   end;
 end;
@@ -599,38 +531,34 @@ invariant "an entry parked on a BIB entry waits for its own line"
     entry[i].st = E_PARK_BIB -> (bib[entry[i].bib].valid & bib[entry[i].bib].line = entry[i].line)
   end;
 
--- A request parked on the set or the full BIB has a wake-up to come: the
--- retire of a way holder or a BIB free if it holds the reservation (or
--- there is none), else the assignment of the reservation, which wakes it
-invariant "an entry parked on the set waits for a way holder or the way reservation"
+-- Another request's parked entry is woken by the release, so it needs only
+-- a holder. The holder needs the event it parked for.
+invariant "a parked waiting entry has a holder to wake it"
   forall i: entry_t do
-    entry[i].st = E_PARK_SET ->
-      ((exists j: entry_t do entry[j].st = E_ACTIVE & entry[j].holds_way end)
-       | (entry[i].wait_way & resv_way != i))
+    parked(i) -> (entry[i].waiting & resv < ENTRIES)
   end;
 
-invariant "an entry parked on the BIB waits while it is full or for the BIB reservation"
+invariant "a holder parked on the set waits for a way holder"
   forall i: entry_t do
-    entry[i].st = E_PARK_FULL -> (bib_full() | (entry[i].wait_bib & resv_bib != i))
+    (resv = i & entry[i].st = E_PARK_SET) ->
+      exists j: entry_t do entry[j].st = E_ACTIVE & entry[j].holds_way end
   end;
 
-invariant "a reservation is held by a request that waits for its resource"
-  (resv_bib < ENTRIES -> (entry[resv_bib].wait_bib | (ONE_HOLDER & entry[resv_bib].wait_way)))
-  & (resv_way < ENTRIES -> (entry[resv_way].wait_way | (ONE_HOLDER & entry[resv_way].wait_bib)));
-
-invariant "with ONE_HOLDER one request holds both reservations"
-  ONE_HOLDER -> resv_bib = resv_way;
-
-invariant "a request that waits for a resource is a head that is not active"
+invariant "a holder parked on the BIB waits while it is full"
   forall i: entry_t do
-    (entry[i].wait_bib | entry[i].wait_way) ->
-      (entry[i].st = E_READY | entry[i].st = E_FLIGHT | entry[i].st = E_PARK_SET
-       | entry[i].st = E_PARK_FULL)
+    (resv = i & entry[i].st = E_PARK_FULL) -> bib_full()
   end;
 
-invariant "a free reservation is assigned within RESV_GAP cycles"
-  (gap_bib > 0 -> (resv_bib = ENTRIES & oldest_waiter(true) < ENTRIES))
-  & (gap_way > 0 -> (resv_way = ENTRIES & oldest_waiter(false) < ENTRIES));
+invariant "the holder is never parked on its own reservation"
+  resv < ENTRIES -> entry[resv].st != E_PARK_RESV;
+
+invariant "the reservation is held by a waiting request"
+  resv < ENTRIES -> entry[resv].waiting;
+
+invariant "a waiting request is a head that is not active"
+  forall i: entry_t do
+    entry[i].waiting -> (entry[i].st = E_READY | entry[i].st = E_FLIGHT | parked(i))
+  end;
 
 liveness "every request can complete"
   forall i: entry_t do entry[i].st = E_NONE | entry[i].st = E_DONE end;
