@@ -144,10 +144,10 @@ The model has only the stalls and bypasses of the microarchitecture: S1
 reads the RAM before S3's write in the same cycle and takes S3's row by
 forwarding, S2 matches the registered BIB and forms the busy-way mask with
 S3's way of the same cycle, and S3 compares its line with the previous S3's
-victim. Parks on a BIB entry, the set and a full BIB are woken by that
-entry's free, the retire of an entry that holds a way, and any BIB free. A
-retire or BIB free from the issue cycle to the S3 cycle makes a park result
-re-issue the lookup. The victim is the lowest invalid way, else the lowest
+victim. A park on a BIB entry is woken by that entry's free, a park on the
+set by the retire of an entry that holds a way, and a park on the full BIB
+by any BIB free. A retire or BIB free from the issue cycle to the S3 cycle
+makes a park result re-issue the lookup. The victim is the lowest invalid way, else the lowest
 way that is not busy (NRU is left out).
 
 It checks that no line is in the filter and the BIB at once, that no
@@ -157,137 +157,129 @@ transaction and its requests become active in arrival order, that every
 parked entry still has a reason to wait, and that from every state all
 requests can complete.
 
-Reservations
-^^^^^^^^^^^^
+Reservation
+^^^^^^^^^^^
 
-The model also has the two reservations of "Bounded waits". A request waits
-for a BIB entry from a lookup that ends with it parked on the full BIB, or
-held back by the BIB reservation, and for a way from a lookup that ends with
-it parked on the set, or held back by the way reservation, until one of its
-lookups ends active or parked on its line's BIB entry. A free reservation
-goes to the oldest waiting request (entries enter the tracker in index
-order) in the cycle it becomes free or up to ``RESV_GAP`` (2) cycles later,
-chosen freely (in one cycle for both when both wait), and a parked holder is
-then made ready to issue. The holder keeps it through a park for the other
-resource and gives it up when a lookup ends active or parked on a BIB
-entry. While the BIB reservation is
-held, another request takes a BIB entry only when two are free, so with the
-model's one entry never, and the holder takes one when one is free. While
-the way reservation is held, another request that would allocate in the set
-waits as if every way were busy. A request held back by a reservation parks
-on the set or the full BIB as before, and is woken by a retire or a BIB
-free, or by getting the reservation itself.
+The model has the single reservation of "Bounded waits". A request waits
+from a lookup that ends parked on the set, on the full BIB or on the
+reservation until one of its lookups ends active or parked on its line's BIB
+entry. At the end of every cycle that began without a holder, the oldest
+waiting request (entries enter the tracker in index order) becomes the
+holder, so a release is followed by exactly one cycle without one. A parked
+holder is made ready at once, and a lookup of it already in flight is
+repeated if it ends parked. The holder gives the reservation up when a
+lookup of its own ends active or parked on its line's BIB entry, and the
+release makes every waiting request ready, or marks its lookup in flight for
+a repeat.
 
-Besides the rules above, the model checks that a reservation is held only
-by a request that waits for its resource, that a waiting request is a head
-that is not active, that a free reservation with requests waiting is
-assigned within ``RESV_GAP`` cycles, that a parked entry has a wake-up to
-come (a way holder's retire or a BIB free, or else the reservation), and two
-properties of the holders, checked in S3:
+Holder status is taken in S3. While the reservation is held, a lookup of
+another request whose line is not in the BIB parks on the reservation. That
+park is left only on the release or when the request becomes the holder,
+and a retire or BIB free during its flight does not repeat it. The retires
+and BIB frees that would wake a park on the set or on the full BIB wake only
+the holder. A park on a BIB entry is woken by that entry's free as always.
+With one set, both parts of the hold (a lookup that needs a BIB entry, and
+any lookup of the holder's set) cover every other lookup.
 
-* the holder of the way reservation finds a way at every lookup that starts
-  after a transaction holding a way of its set has retired while it held the
-  reservation, and
-* the holder of the BIB reservation finds a BIB entry at every lookup that
-  starts after a BIB entry was freed while it held the reservation.
+Besides the checks above, the model checks that:
 
-These are the bounds that the specification claims. Together with "every
-request can complete" (a Rumur liveness property: from every reachable
-state a state in which every request has completed can be reached), which
-is the model's deadlock check, they say that a holder is served at its
-first lookup after its event and that nothing can wait for ever. Rumur's
-own deadlock detection (``stuck``) never fires here, because the clock rule
-is always enabled. The liveness property is not a fairness proof: it says
-that completion stays reachable, not that every run gets there, and the
-bound on a holder's wait comes from the two assertions.
+* every request parked on the set, the full BIB or the reservation waits,
+  and a holder exists to wake it, so no request stays parked after a
+  release,
+* a holder parked on the set has an active way holder to wake it, and a
+  holder parked on the full BIB finds it still full,
+* the holder is never parked on its own reservation, it waits while it
+  holds it, and a waiting request is a head that is not active,
+* the holder finds a way at every lookup that starts after a transaction
+  holding a way retired while it held the reservation, and
+* the holder finds a free BIB entry, when its victim is valid, at every
+  lookup that starts after a BIB entry was freed while it held the
+  reservation.
+
+The last two are the bounds that the specification claims, checked in S3.
+Together with "every request can complete" (a Rumur liveness property: from
+every reachable state a state in which every request has completed can be
+reached), which is the model's deadlock check, they say that a holder is
+served at its first lookup after its event and that nothing can wait for
+ever. Rumur's own deadlock detection (``stuck``) never fires here, because
+the clock rule is always enabled. The liveness property is not a fairness
+proof: it says that completion stays reachable, not that every run gets
+there, and the bound on a holder's wait comes from the two assertions.
+
+The first form of the scheme, with one reservation for a BIB entry and one
+for a way, failed in this model as rows H13 and H14 of the design review
+describe, and its rules have been removed. Only the hit of H14 is kept, as
+the switch ``HOLD_SET`` below.
 
 Findings
 ^^^^^^^^
 
-The reservation rules as the specification states them fail in two ways.
-The model therefore has two more rules, on by default, which the
-specification does not have yet:
+The specified scheme passes. One statement in "Bounded waits" does not hold,
+though: that a holder's lookup cannot end waiting for its line in the BIB,
+because the holder heads its line's queue (the second half of row H18). The
+model reaches it in a one-way set that is empty at the start:
 
-* ``HOLD_HITS``. While the way reservation of a set is held, a lookup of
-  another request that would make a way of the set busy by a hit (every
-  opcode but WriteUnique, WriteBack and Evict, whose hit frees the entry)
-  waits too, parked on the set, as a held-back allocation does.
-* ``ONE_HOLDER``. The two reservations have one holder: the oldest request
-  that waits for a BIB entry or for a way gets both.
+1. Entry 0 (ReadShared of line 0) allocates way 0. Entry 1 (ReadShared of
+   line 0) waits behind it.
+2. Entry 2 (ReadShared of line 1) finds the way busy and parks on the set.
+   It becomes the holder at the end of that cycle.
+3. Entry 0 retires. Entry 1, now the head of line 0, is issued and parks on
+   the reservation.
+4. Entry 2's lookup allocates way 0 and evicts line 0, which no transaction
+   holds, to the BIB. The release wakes entry 1, which becomes the holder
+   one cycle later.
+5. Entry 1's lookup, issued in the cycle without a holder, takes its
+   decision as the holder, finds line 0 in the BIB and releases the
+   reservation.
 
-Without ``HOLD_HITS`` (three requests, the default size, about a minute):
-a one-way set, empty at the start. Entry 0 (ReadShared of line 0) allocates
-way 0. Entry 1 (ReadShared of line 1) finds the way busy, parks on the set
-and gets the way reservation. Entry 2 (ReadShared of line 0) waits behind
-entry 0. Entry 0 retires, which wakes entry 1 and makes entry 2 the head of
-line 0. Entry 2 is issued one cycle before entry 1, hits line 0 and makes
-way 0 busy again, and entry 1's lookup, which started after the retire,
-parks on the set once more. With a stream of requests to the lines of the
-set (a hot line read by many nodes in turn) this repeats, so the holder's
-wait has no bound, although it holds the reservation. Only allocations are
-held back, and every hit takes the way that a retire freed before the
-holder can.
+Heading its queue keeps the holder's line in the filter only while it holds
+the reservation, not while it waits for it, and a previous holder may evict
+the line. The release on the line's BIB entry is therefore needed, and the
+model has it. It lengthens no wait, because the request then waits for its
+line and no longer for a resource. The specification should drop the claim.
+We found this with an error at that release added for one run (about ten
+seconds). It is not kept in the model, because the case is legal.
 
-Without ``ONE_HOLDER`` (the run of ``SCENARIO``, below): a one-way set in
-which way 0 holds line 0, and four requests. Entry 0 allocates line 1 and
-evicts line 0 to the BIB. Entry 2 (ReadOnce of line 1) waits behind it, and
-entry 1 (ReadShared of line 2) and entry 3 (ReadShared of line 3) are
-issued. Entry 0 retires. Entry 3 finds the BIB full and waits for a BIB
-entry; entry 2 hits line 1 and makes the way busy; entry 1 finds the way
-busy and waits for a way. The BIB reservation goes to entry 3 and the way
-reservation to entry 1. Entry 2 retires and the BIB entry is freed in the
-same cycle. Entry 1 then finds the way free but needs a BIB entry, and as it
-does not hold the BIB reservation it needs two free, and parks on the full
-BIB keeping the way reservation. Entry 3 is held back by entry 1's way
-reservation and parks on the set keeping the BIB reservation. The BIB is
-empty and no transaction holds a way, so neither is ever woken: a deadlock
-(the liveness property fails). With a sixteen-entry BIB the way holder goes
-on once two entries are free at one of its lookups, but its wait is then
-bounded only by the BIB traffic of other requests, which the two-free rule
-does not hold back from it, and the BIB holder waits on it throughout. The
-specification's "it may then wait for a BIB entry, holding both
-reservations" assumes that the way holder gets the BIB reservation, which
-another request of its set may hold.
-
-With both rules the model passes at the default size and the scenario
-passes. ``HOLD_HITS`` costs little: when the holder parks, every way of its
-set is busy, so the only hits it holds back are those of the next request of
-a line whose transaction has just retired, and they wait for the next
-retire of a way holder in the set, or for the reservation themselves.
-``ONE_HOLDER`` holds back the set of a request that waits only for a BIB
-entry. The specification must state rules to this effect, or others that
-pass the model.
+With the holder's wake-up at the assignment removed, or the repeat of its
+lookup in flight, the model still passes. Every retire or BIB free during a
+flight repeats the lookup anyway, and a holder parks only for a reason that
+the next retire or free removes, so here both rules only shorten its wait.
+Waking every parked request on each retire and free while the reservation
+is held also passes. The rule of H16 is about throughput, which the model
+does not measure.
 
 Runs and figures
 ^^^^^^^^^^^^^^^^
 
 At the default size (three requests, three lines, one or two ways, one BIB
-entry) the model explores 328,055 states. ``make model`` ran it in 165
-seconds on two threads on a machine loaded about three times over (load
-average 25 on 8 cores), of which the exploration took about a third and the
-liveness check the rest; on an idle machine it takes about a minute and a
-half. Before the reservations it explored 441,859 states in about a minute.
-It now also forgets the line and kind of a retired entry, which merges
-states, and takes an arrival as one rule parameter of ten values instead of
-three parameters of eighteen combinations, which keeps the guards evaluated
-per state to about what they were despite the new parameter for the
-assignment.
+entry) the model explores 300,553 states. In ``make model`` it took 35
+seconds on two threads, about 13 of them for the exploration and the rest
+for the liveness check, with the machine loaded about three times over
+(load average 25 on 8 cores), and 31 seconds at a load average of about 10.
+The two-reservation model explored 328,055 states at this size in 165
+seconds under a similar load. The assignment now happens in a fixed cycle
+instead of any of three, so the clock rule has one parameter less and the
+state has no gap counters.
 
-``SCENARIO`` (set it true with ENTRIES 4 and LINES 4) runs only the four
-requests of the deadlock above, in every timing, in a one-way set: 33,453
-states in about 15 seconds with both rules, and the deadlock in about 30
-seconds without ``ONE_HOLDER``. Two larger runs outside ``make model``:
-three requests over four lines passes completely (1,180,118 states, 15
-minutes on the loaded machine, liveness included), and four requests over
-three lines explores 6.76 million states in 29 minutes with every invariant
-and both holder checks kept, but its liveness check proves about 30 states a
-second and was stopped, so for four requests only the scenario shows that
-every request can complete.
+The whole of ``make model``, the four models with their builds, took 4
+minutes 16 seconds at a load average of about 10, and 5 minutes 15 seconds
+at about 25, which is past the five minutes. The limit in
+``model/Makefile`` applies to each model, so that run still passed. The
+message model of the home node takes the largest share (105 and 110
+seconds), and this model about an eighth.
 
-Constants that remove one rule each, and the failure each gives (at the
-default size in about 20 seconds for the first three and one to one and a
-half minutes for the next three; the last with ``SCENARIO`` in about half a
-minute):
+Two larger runs were made outside ``make model`` and stopped before they
+finished. With three requests over four lines the exploration completed,
+about 1.01 million states in under three minutes with every invariant and
+both holder checks kept, but the liveness check proved about 400 states a
+second and was stopped with a million to go. With four requests over three
+lines, 2.83 million states had been explored with no error and about
+400,000 were still queued when the run was stopped after six minutes. At
+these sizes the invariants and holder checks therefore hold over what was
+explored, and completion was not checked.
+
+Constants that remove one rule each, and the failure each gives at the
+default size in under ten seconds:
 
 =====================  ====================================================
 Constant set false     Failure
@@ -298,51 +290,49 @@ Constant set false     Failure
 ``REISSUE``            way 0 holds line 0, an allocation of line 1 evicts it
                        to the BIB, and a request of line 0 one cycle behind
                        parks on that BIB entry in the cycle in which the
-                       entry is freed, so nothing wakes it (the park on the
-                       set with no way holder left, which the model found
-                       first before, is the same fault)
-``FORWARD``            a WriteBack of line 0 frees way 0 in S3, and an
-                       allocation of line 1 one cycle behind it still sees
-                       line 0 there and evicts it to the BIB while the
-                       WriteBack is active
-``HOLD_HITS``          the hit that takes the freed way before the way
-                       holder, as above
-``HOLD_ALLOC``         with ``ONE_HOLDER`` false: entry 1 holds the way
-                       reservation of a one-way set, and an allocation of
-                       entry 2 that was in flight at the retire takes the
-                       way first and evicts its line to the BIB
-``BIB_TWO_FREE``       with ``ONE_HOLDER`` false: entry 2 holds the BIB
-                       reservation, the BIB entry is freed, and entry 1,
-                       whose line that entry held, misses and takes the one
-                       free entry before entry 2's next lookup
-``ONE_HOLDER``         the deadlock above, with ``SCENARIO``
+                       entry is freed, so nothing wakes it
+``FORWARD``            in an empty one-way set, a ReadShared of line 1 one
+                       cycle behind a ReadShared of line 0 still sees way 0
+                       invalid and takes it from the active transaction
+``HOLD_SET``           H14: entry 1 holds the reservation of a one-way set
+                       whose way entry 0 holds, entry 0 retires, and entry
+                       2, the next request of entry 0's line, is issued one
+                       cycle before the holder, hits and makes the way busy
+                       again, so the holder finds no way after the retire
 =====================  ====================================================
 
-With ``ONE_HOLDER`` true, ``HOLD_ALLOC`` and ``BIB_TWO_FREE`` each cover for
-the other in a one-set model (the holder holds both, and a request that
-would take the freed way or BIB entry needs the other one too), so each
-fails only with ``ONE_HOLDER`` false.
+We also edited the model for single runs to see that each new check can
+fail. Without the wake-up on the release, a parked request is found with no
+holder after a release. With that invariant removed the model passes,
+because each waiting request is woken when it becomes the holder, so in the
+model the wake-up on the release only shortens waits. With neither that
+wake-up nor the one at the assignment, and both invariants that catch them
+removed, the liveness property fails. With no hold-back at all (the fault
+of H8), the holder finds no way after a retire. When the holder is held back by its own reservation, it is
+found parked on it. With ``REISSUE`` false and the two BIB invariants
+removed, a holder is found parked on the set with no way holder left, and
+with that invariant removed as well, parked on the full BIB while an entry
+is free.
+
+It leaves out more than one set, so the rule that a lookup of another set
+waits only if it needs a BIB entry, and that other sets go on, are not
+checked. It also leaves out classes, the BIB and tracker quotas and a
+class's right to take a BIB entry (H12 and the lowered ``BIB_QUOTA.MAX``),
+reset, NRU, and the decision table beyond the three kinds. The issue
+arbiter is any ready head, so the model does not rely on the holder being
+issued first.
 
 With a one-entry BIB the case of H3 in which the late request allocates
 parks on the full BIB instead. It is the request that does not allocate
 (ReadOnce, WriteUnique, WriteBack, Evict) that goes wrong without the
 compare, so the compare must apply to every opcode.
 
-It leaves out more than one set (so a reservation's "other sets are not
-affected" and the two reservations of requests in different sets are not
-checked), classes, the BIB and tracker quotas and the class's right to take
-a BIB entry, NRU, and the decision table beyond the three kinds. With one
-BIB entry the two-free rule means that no other request takes an entry
-while the BIB reservation is held. The issue arbiter is any ready head, so
-the model does not rely on the holder being issued first.
-
 Home node results
 ~~~~~~~~~~~~~~~~~
 
-Both models pass, the pipeline model with the two rules that its findings
-add to the reservations (see Findings above). With completions sent before
-the snoop responses (H2),
-the messages model fails on single writer or many readers. It found one
+Both models pass, the pipeline model with the single reservation as the
+specification states it (see Findings above for the one claim it refutes).
+With completions sent before the snoop responses (H2), the messages model fails on single writer or many readers. It found one
 case that the requester rules do not cover. A node holds line X in M,
 evicts it, and sends WriteBack X. It then misses on X again and sends
 ReadShared X, which reaches the home node first. The filter still has X
