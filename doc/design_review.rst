@@ -547,9 +547,11 @@ scheme was changed to the single reservation before its RTL was written.
        take an entry goes before the request of that cycle's handshake.
      - ``hn_room_ignored``; the intake checker
    * - H18
-     - A reset was not stated to clear the reservation or the waits, and
-       the release on a wait for the holder's line in the BIB cannot
-       happen.
+     - A reset was not stated to clear the reservation or the waits.
      - Ambiguity
-     - The specification states both.
+     - The specification states it. The reviewer also held that a holder's
+       lookup can never wait for its line in the BIB. The pipeline model
+       showed that it can (a request that was given the reservation after
+       its line was evicted while it waited), so the release on that wait
+       stays.
      - ``hn_reset_busy``

@@ -713,9 +713,9 @@ time, the holder, together with the holder's set.
   and a lookup of it that was already in the pipeline is repeated if it ends
   waiting.
 * The holder keeps the reservation until one of its own lookups ends active
-  or waiting for its line in the BIB. The second cannot happen in practice,
-  because the holder heads its line's queue, so its line cannot be evicted
-  while it waits. While the reservation is held, the BIB frees and retires
+  or waiting for its line in the BIB. The second happens when the request
+  was given the reservation after its line had been evicted while it waited.
+  While the reservation is held, the BIB frees and retires
   that would wake a waiting request wake only the holder, and the release
   wakes every waiting request, which is looked up again.
 * While the reservation is held, a lookup of another request waits if it
