@@ -23,7 +23,9 @@ The target measures the slice and the home node apart, as ``make
 coverage-slice`` and ``make coverage-hn``. Each block has its own coverage
 build, test list, data, report and cover points, under
 ``build/coverage/slice`` and ``build/coverage/hn``, so ``make -j2 coverage``
-builds and runs the two side by side. Each build is the block's top-level
+builds and runs the two side by side. ``make coverage`` runs both blocks
+through ``make -k``, so that a block that fails does not stop the other's
+report, and it fails when either block does. Each build is the block's top-level
 testbench compiled with Verilator ``--coverage-line --coverage-user``, with
 the block's cover module added. ``dv/coverage/run.py`` then runs the block's
 test list at that size with the same runner and plusargs as ``make test``,

@@ -45,7 +45,9 @@ COV_HN_SRCS := $(shell cat $(HN_RTL_F) $(HN_CHK_F) $(COV_HN_F) $(HN_TB_F) 2>/dev
 
 .PHONY: coverage coverage-slice coverage-hn
 
-coverage: coverage-slice coverage-hn
+# A block that fails must not stop the other's run, so both go to a make -k
+coverage:
+	$(MAKE) -k coverage-slice coverage-hn
 
 $(COV_DIR)/slice/vl_%/Vtb_slc: $(COV_SRCS)
 	@mkdir -p $(@D)
