@@ -127,7 +127,8 @@ pipeline adds the way that S3 makes busy in the same cycle.
 * ``OUT_PARK_SET``: an allocation found every way of the set busy. Wait for
   the retire of an entry that holds a way of the same set.
 * ``OUT_PARK_FULL``: an allocation must evict a held line and the BIB is
-  full. Wait for any BIB free.
+  full, or the request's class may not take a BIB entry (``bib_may_take``).
+  Wait for any BIB free.
 
 The outcomes are checked in this order, so a line in the BIB parks whatever
 its opcode.
@@ -145,7 +146,12 @@ presence vector. Because that entry is not valid yet for the lookup behind
 it, S3 also compares its line with the previous S3's victim line. This
 compare applies to every opcode, not only to allocations. ``bib_full``
 counts an allocation of the previous cycle, so two allocations in
-consecutive cycles never take one entry.
+consecutive cycles never take one entry. ``bib_may_take`` and
+``bib_free_count`` are registered the same way: they count the allocation
+and the free of the previous cycle, so S3 judges every eviction against the
+entries held at the end of the cycle before it, with no adder on its path.
+An eviction takes an entry only when ``bib_full`` is low and its class's
+``bib_may_take`` bit is set, and parks ``OUT_PARK_FULL`` otherwise.
 
 Snoops
 ~~~~~~
@@ -387,6 +393,25 @@ offer that is not taken stays on its entry until it is taken. The BIB reports
 one free a cycle. An entry that has finished stays valid, matching lookups
 and counting as taken, until its free is reported, so that no parked request
 misses the wake-up when two entries finish together.
+
+Class quota
+~~~~~~~~~~~
+
+Each entry is charged to the class of the request that evicted its line,
+from the cycle after the allocation until the cycle after its free. The
+class counts and the answer are the slice's quota block ``atc_fe_quota``
+with 16 entries and 5-bit fields: ``may_take[c]`` is registered, computed
+from the counts, ``cfg_bib_reserve`` and ``cfg_bib_max`` of the cycle before
+with that cycle's allocation and free already counted, and it holds when
+class ``c`` has fewer than MAX entries, either fewer than RESERVE or more
+free entries than the unused reserves of all classes, and at least one entry
+is free. The last term matters only after a quota change: a reserve raised
+while the entries are held can leave a class under its reserve with none
+free. The reserve sum is kept in a register of its own, so a new RESERVE
+acts on the pool one cycle after it acts on the class: S3 sees a change of
+the fields fully from the second cycle after it. ``free_count`` is a 5-bit counter of the
+free entries with the same timing. ``cfg_bib_reserve`` and ``cfg_bib_max``
+are the ``BIB_QUOTA`` fields, 5 bits a class.
 
 Filter pipeline
 ---------------

@@ -2,6 +2,8 @@
 rtl/atc_ram_1r1w.v
 rtl/atc_secded_enc.v
 rtl/atc_secded_dec.v
+rtl/atc_quota_terms.v
+rtl/atc_fe_quota.v
 rtl/atc_hn_intake.v
 rtl/atc_hn_tracker.v
 rtl/atc_hn_decide.v

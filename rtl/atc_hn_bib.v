@@ -2,6 +2,8 @@
 // from the cycle after the allocation until its SnpInvalidate has every
 // response and, when one carried dirty data, the slice has acknowledged the
 // write of that data. Until the entry is freed, lookups of its line park on it.
+// Each entry is charged to the class of the evicting request, and the class
+// quota (BIB_QUOTA) says which classes may take an entry in the next cycle.
 
 module atc_hn_bib (
     input wire clk,
@@ -39,11 +41,11 @@ module atc_hn_bib (
     output wire [3:0] free_idx,
     output wire       idle,
 
-    // BIB quota
-    /* verilator lint_off UNUSEDSIGNAL */
+    // BIB quota: per class, whether it may take an entry in this cycle, and
+    // the free entries in this cycle, both counting the last cycle's
+    // allocation and free
     input  wire [79:0] cfg_bib_reserve,
     input  wire [79:0] cfg_bib_max,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [15:0] may_take,
     output wire [ 4:0] free_count
 );
@@ -76,6 +78,8 @@ module atc_hn_bib (
   reg [HN_CLS_W-1:0] cls_next[0:HN_BIB-1];
   reg full_reg;
   reg full_next;
+  reg [HN_BIB_W:0] free_count_reg;
+  reg [HN_BIB_W:0] free_count_next;
   reg [HN_BIB_W-1:0] aw_ptr_reg;
   reg [HN_BIB_W-1:0] aw_ptr_next;
   reg [HN_BIB_W-1:0] free_ptr_reg;
@@ -195,12 +199,15 @@ module atc_hn_bib (
     end
 
     full_next = &valid_next;
+    free_count_next = free_count_reg + {{HN_BIB_W{1'b0}}, free_any} -
+                      {{HN_BIB_W{1'b0}}, alloc_valid};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {HN_BIB{1'b0}};
       full_reg <= 1'b0;
+      free_count_reg <= HN_BIB[HN_BIB_W:0];
       aw_ptr_reg <= {HN_BIB_W{1'b0}};
       free_ptr_reg <= {HN_BIB_W{1'b0}};
       for (i = 0; i < HN_BIB; i = i + 1) begin
@@ -209,6 +216,7 @@ module atc_hn_bib (
     end else begin
       valid_reg <= valid_next;
       full_reg <= full_next;
+      free_count_reg <= free_count_next;
       aw_ptr_reg <= aw_ptr_next;
       free_ptr_reg <= free_ptr_next;
       for (i = 0; i < HN_BIB; i = i + 1) begin
@@ -225,9 +233,30 @@ module atc_hn_bib (
     end
   end
 
-  // BIB quota, not built yet
-  assign may_take = {16{1'b1}};
-  assign free_count = 5'd0;
+  // Class quota. An entry is charged to its class from the cycle after the
+  // allocation until the cycle after its free, and the answer is registered
+  // like full, so it counts the allocation and the free of the last cycle.
+  // may_take of a class implies a free entry.
+  /* verilator lint_off PINCONNECTEMPTY */
+  atc_fe_quota #(
+      .ENTRIES(HN_BIB),
+      .ENTRY_W(HN_BIB_W),
+      .QUOTA_W(HN_BIB_Q_W)
+  ) u_quota (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_reserve  (cfg_bib_reserve),
+      .cfg_max      (cfg_bib_max),
+      .alloc_valid  (alloc_valid),
+      .alloc_cls    (alloc_cls),
+      .alloc_idx    (alloc_idx),
+      .release_valid(free_any),
+      .release_idx  (free_pick),
+      .may_take     (may_take),
+      .may_take_next()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
+  assign free_count = free_count_reg;
 
 endmodule

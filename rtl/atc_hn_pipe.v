@@ -262,6 +262,7 @@ module atc_hn_pipe #(
   reg evict;
   reg [HN_LADDR_W-1:0] victim_laddr;
   reg prev_victim_match;
+  reg bib_take;
   reg bib_line;
   reg active;
   reg touch;
@@ -463,6 +464,10 @@ module atc_hn_pipe #(
 
     // The victim of the lookup ahead is in the BIB only from this cycle on,
     // after our BIB match in S2
+    // A victim needs a BIB entry that the class may take. may_take is
+    // registered and counts the allocation of the last cycle, like full.
+    bib_take = !bib_full && bib_may_take[s3_cls_reg];
+
     prev_victim_match = prev_victim_valid_reg && prev_victim_laddr_reg == s3_laddr_reg;
     bib_line = s3_bq_hit_reg || prev_victim_match;
     s3_bib_idx = prev_victim_match ? prev_victim_idx_reg : s3_bq_idx_reg;
@@ -471,7 +476,7 @@ module atc_hn_pipe #(
       s3_out = OUT_PARK_BIB;
     end else if (dec_alloc && !victim_found) begin
       s3_out = OUT_PARK_SET;
-    end else if (dec_alloc && evict && bib_full) begin
+    end else if (dec_alloc && evict && !bib_take) begin
       s3_out = OUT_PARK_FULL;
     end else begin
       s3_out = OUT_ACTIVE;

@@ -25,10 +25,15 @@ module atc_hn_bib_chk #(
     input logic        free_valid,
     input logic [ 3:0] free_idx,
     input logic        idle,
+    input logic [79:0] cfg_bib_reserve,
+    input logic [79:0] cfg_bib_max,
+    input logic [15:0] may_take,
+    input logic [ 4:0] free_count,
     // Internal
     input logic [15:0] valid_reg,
     input logic [ 1:0] state_reg     [16],
-    input logic [38:0] laddr_reg     [16]
+    input logic [38:0] laddr_reg     [16],
+    input logic [ 3:0] cls_reg       [16]
 );
 
   localparam logic [1:0] ST_SNOOP = 2'd0;
@@ -150,9 +155,62 @@ module atc_hn_bib_chk #(
         valid_reg[g] && state_reg[g] == ST_WRITE |-> aw_valid);
   end
 
+  // Class quota, the tracker rule on 16 entries, and a free entry (a quota
+  // lowered while entries are held can leave a class under its reserve with
+  // none free). The answer of a cycle
+  // counts the entries held in it, under the quota of the cycle before, whose
+  // reserve sum is one more cycle behind; so it is checked once the quota
+  // has been stable for two cycles.
+  logic [ 4:0] held          [16];
+  logic [ 4:0] free_ref;
+  logic [ 8:0] unused_ref;
+  logic [15:0] may_take_ref;
+  logic [79:0] res_q;
+  logic [79:0] max_q;
+  logic        quota_settled;
+  logic [ 1:0] quota_age;
+
+  always_ff @(posedge clk) begin
+    res_q <= cfg_bib_reserve;
+    max_q <= cfg_bib_max;
+    if (!rst_n || cfg_bib_reserve != res_q || cfg_bib_max != max_q) quota_age <= 2'd0;
+    else if (quota_age != 2'd3) quota_age <= quota_age + 2'd1;
+  end
+
+  assign quota_settled = quota_age >= 2'd2;
+
+  always_comb begin
+    free_ref   = 5'd16;
+    unused_ref = '0;
+    for (int c = 0; c < 16; c++) held[c] = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (valid_reg[i]) begin
+        held[cls_reg[i]] = held[cls_reg[i]] + 5'd1;
+        free_ref = free_ref - 5'd1;
+      end
+    end
+    for (int c = 0; c < 16; c++) begin
+      if (res_q[c*5+:5] > held[c]) unused_ref = unused_ref + 9'(res_q[c*5+:5] - held[c]);
+    end
+    for (int c = 0; c < 16; c++) begin
+      may_take_ref[c] = free_ref != 5'd0 && held[c] < max_q[c*5+:5] &&
+          (held[c] < res_q[c*5+:5] || 9'(free_ref) > unused_ref);
+    end
+  end
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count == free_ref);
+
+  a_may_take :
+  assert property (@(posedge clk) disable iff (!rst_n) quota_settled |-> may_take == may_take_ref);
+
+  // Whatever the quota, a class takes only a free entry
+  a_may_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) |may_take |-> !full);
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {valid_reg, full, alloc_idx, q_hit, aw_valid, free_valid, idle}
+      {valid_reg, full, alloc_idx, q_hit, aw_valid, free_valid, idle, may_take, free_count}
   ));
 
 endmodule

@@ -28,11 +28,14 @@ module atc_hn_pipe_chk #(
     input logic [             38:0] snp_req_laddr,
     input logic                     ecc_corr_valid,
     input logic                     err_valid,
+    input logic [             15:0] bib_may_take,
     // Internal
     input logic                     s2_valid_reg,
     input logic [              2:0] s3_op_reg,
     input logic [              4:0] s3_src_reg,
     input logic [             38:0] s3_laddr_reg,
+    input logic [              3:0] s3_cls_reg,
+    input logic                     evict,
     input logic [16*(57-SET_W)-1:0] row_c,
     input logic [16*(57-SET_W)-1:0] row_new,
     input logic [             15:0] nru_c,
@@ -209,7 +212,14 @@ module atc_hn_pipe_chk #(
       s3_valid && s3_out == OUT_PARK_SET |-> dec_alloc && (&valid_c) && (&busy_c));
 
   a_bib_room :
-  assert property (@(posedge clk) disable iff (!rst_n) bib_alloc_valid |-> !bib_full && s3_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bib_alloc_valid |-> !bib_full && bib_may_take[s3_cls_reg] && s3_valid);
+
+  // A full park is an eviction that the BIB or the class quota refused
+  a_park_full_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_out == OUT_PARK_FULL |-> dec_alloc && evict &&
+                                            (bib_full || !bib_may_take[s3_cls_reg]));
 
   // BIB lines park, the victim of the last cycle included
   a_last_victim_parks :

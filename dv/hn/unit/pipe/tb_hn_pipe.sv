@@ -1,4 +1,4 @@
-// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=2 --top-module tb_hn_pipe -Mdir build/hn_pipe_2 -o Vtb_hn_pipe rtl/atc_ram_1r1w.v rtl/atc_secded_enc.v rtl/atc_secded_dec.v rtl/atc_hn_decide.v rtl/atc_hn_pipe.v rtl/atc_hn_bib.v dv/hn/checkers/atc_hn_pipe_chk.sv dv/hn/checkers/atc_hn_bib_chk.sv dv/hn/unit/pipe/tb_hn_pipe.sv && build/hn_pipe_2/Vtb_hn_pipe +seed=1 +verilator+rand+reset+2
+// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=2 --top-module tb_hn_pipe -Mdir build/hn_pipe_2 -o Vtb_hn_pipe rtl/atc_ram_1r1w.v rtl/atc_secded_enc.v rtl/atc_secded_dec.v rtl/atc_quota_terms.v rtl/atc_fe_quota.v rtl/atc_hn_decide.v rtl/atc_hn_pipe.v rtl/atc_hn_bib.v dv/hn/checkers/atc_hn_pipe_chk.sv dv/hn/checkers/atc_hn_bib_chk.sv dv/hn/unit/pipe/tb_hn_pipe.sv && build/hn_pipe_2/Vtb_hn_pipe +seed=1 +verilator+rand+reset+2
 
 module tb_hn_pipe #(
     parameter SET_W = 2
@@ -50,6 +50,21 @@ module tb_hn_pipe #(
   logic             ecc_corr_valid;
   logic             err_valid;
   logic [     55:0] err_rec;
+  logic [     15:0] bib_may_take;
+  logic [      4:0] bib_free_count;
+  logic [     79:0] cfg_bib_reserve;
+  logic [     79:0] cfg_bib_max;
+  logic             resv_bib_valid;
+  logic [      5:0] resv_bib_idx;
+  logic             resv_set_valid;
+  logic [      5:0] resv_set_idx;
+  logic [SET_W-1:0] resv_set;
+  logic             inj_single;
+  logic             inj_double;
+  logic [      3:0] inj_way;
+  logic             inj_used;
+  logic             ev_hit;
+  logic             ev_miss;
 
   atc_hn_pipe #(
       .SET_W(SET_W)
@@ -87,7 +102,20 @@ module tb_hn_pipe #(
       .snp_req_unique (snp_req_unique),
       .ecc_corr_valid (ecc_corr_valid),
       .err_valid      (err_valid),
-      .err_rec        (err_rec)
+      .err_rec        (err_rec),
+      .bib_may_take   (bib_may_take),
+      .bib_free_count (bib_free_count),
+      .resv_bib_valid (resv_bib_valid),
+      .resv_bib_idx   (resv_bib_idx),
+      .resv_set_valid (resv_set_valid),
+      .resv_set_idx   (resv_set_idx),
+      .resv_set       (resv_set),
+      .inj_single     (inj_single),
+      .inj_double     (inj_double),
+      .inj_way        (inj_way),
+      .inj_used       (inj_used),
+      .ev_hit         (ev_hit),
+      .ev_miss        (ev_miss)
   );
 
   // The BIB, driven by snoop and slice write models below
@@ -132,7 +160,11 @@ module tb_hn_pipe #(
       .wr_done_err   (wr_done_err),
       .free_valid    (free_valid),
       .free_idx      (free_idx),
-      .idle          (bib_idle)
+      .idle          (bib_idle),
+      .cfg_bib_reserve(cfg_bib_reserve),
+      .cfg_bib_max   (cfg_bib_max),
+      .may_take      (bib_may_take),
+      .free_count    (bib_free_count)
   );
 
   // A lookup as the testbench sees it, with what the tracker and the BIB
@@ -226,6 +258,11 @@ module tb_hn_pipe #(
   int n_evict = 0;
   int n_hit = 0;
   int n_bib_write = 0;
+  int n_quota_park = 0;
+  int n_quota_checked = 0;
+
+  // BIB quota of the current phase, stable for this many cycles
+  int quota_stable = 0;
   int next_idx = 0;
 
   // Tracker and BIB answers from last-edge state
@@ -339,7 +376,10 @@ module tb_hn_pipe #(
       if (victim < 0 && eligible != 0) victim = lowest(eligible);
       if (victim < 0 && free_ways != 0) victim = lowest(free_ways);
       if (victim < 0) out = OUT_PARK_SET;
-      else if (f_valid[set][victim] && bib_full) out = OUT_PARK_FULL;
+      else if (f_valid[set][victim] && (bib_full || !bib_may_take[l.cls])) begin
+        out = OUT_PARK_FULL;
+        if (!bib_full) n_quota_park++;
+      end
       else evict = f_valid[set][victim];
     end
 
@@ -572,6 +612,37 @@ module tb_hn_pipe #(
     end
     if (bib_idle !== exp_idle) fail("BIB idle wrong");
 
+    // Class quota of the entries, once the quota has settled
+    begin
+      int held[16];
+      int free_n = 16;
+      int unused = 0;
+      bit [15:0] exp_take;
+      for (int c = 0; c < 16; c++) held[c] = 0;
+      for (int k = 0; k < 16; k++) begin
+        if (bib[k].valid) begin
+          held[bib[k].cls]++;
+          free_n--;
+        end
+      end
+      for (int c = 0; c < 16; c++) begin
+        if (cfg_bib_reserve[c*5+:5] > held[c]) unused += cfg_bib_reserve[c*5+:5] - held[c];
+      end
+      for (int c = 0; c < 16; c++) begin
+        exp_take[c] = free_n > 0 && held[c] < cfg_bib_max[c*5+:5] &&
+            (held[c] < cfg_bib_reserve[c*5+:5] || free_n > unused);
+      end
+      if (bib_free_count !== 5'(free_n)) begin
+        fail($sformatf("BIB free count %0d, expected %0d", bib_free_count, free_n));
+      end
+      if (quota_stable >= 2) begin
+        n_quota_checked++;
+        if (bib_may_take !== exp_take) begin
+          fail($sformatf("BIB may_take %h, expected %h", bib_may_take, exp_take));
+        end
+      end
+    end
+
     // Write offer and free
     if (aw_valid) begin
       if (!bib[aw_idx].valid || bib[aw_idx].stage != B_WRITE || aw_laddr !== bib[aw_idx].laddr ||
@@ -704,6 +775,7 @@ module tb_hn_pipe #(
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    quota_stable <= quota_stable + 1;
     if (!rst_n) begin
       model_clear();
       snp_done_valid <= 1'b0;
@@ -905,12 +977,41 @@ module tb_hn_pipe #(
     drain();
   endtask
 
+  // BIB quota: the reset values, or random legal values with small
+  // maximums and a few reserves
+  task automatic set_quota(bit random_quota);
+    int sum = 0;
+    #1;
+    for (int c = 0; c < 16; c++) begin
+      int mx = 16;
+      int rs = 0;
+      if (random_quota) begin
+        mx = $urandom_range(0, 2) == 0 ? 16 : $urandom_range(1, 4);
+        rs = $urandom_range(0, 3) == 0 ? $urandom_range(0, mx < 4 ? mx : 4) : 0;
+        if (sum + rs > 15) rs = 0;
+      end
+      sum += rs;
+      cfg_bib_max[c*5+:5] = 5'(mx);
+      cfg_bib_reserve[c*5+:5] = 5'(rs);
+    end
+    quota_stable = 0;
+  endtask
+
   int seed;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     iss_valid = 1'b0;
+    resv_bib_valid = 1'b0;
+    resv_bib_idx = '0;
+    resv_set_valid = 1'b0;
+    resv_set_idx = '0;
+    resv_set = '0;
+    inj_single = 1'b0;
+    inj_double = 1'b0;
+    inj_way = '0;
+    set_quota(0);
 
     do_reset();
 
@@ -932,6 +1033,15 @@ module tb_hn_pipe #(
     bib_hold = 1000;
     run(2500);
 
+    // Class quotas of the BIB, with the BIB filling and draining
+    for (int k = 0; k < 4; k++) begin
+      set_quota(1);
+      active_hold = 4;
+      bib_hold = 60;
+      run(1200);
+    end
+    set_quota(0);
+
     // Several sets, mid-traffic reset
     hot_sets = SETS;
     active_hold = 10;
@@ -942,9 +1052,10 @@ module tb_hn_pipe #(
     run(3000);
 
     if (n_same_set == 0 || n_victim_park == 0 || n_bib_park == 0 || n_park_set == 0 ||
-        n_park_full == 0 || n_evict == 0 || n_hit == 0 || n_bib_write == 0 || n_ecc != 40) begin
+        n_park_full == 0 || n_evict == 0 || n_hit == 0 || n_bib_write == 0 || n_ecc != 40 ||
+        n_quota_park == 0 || n_quota_checked == 0) begin
       fail($sformatf(
-           "case not reached: same set %0d, victim park %0d, BIB park %0d, set park %0d, full park %0d, evict %0d, hit %0d, BIB write %0d",
+           "case not reached: same set %0d, victim park %0d, BIB park %0d, set park %0d, full park %0d, evict %0d, hit %0d, BIB write %0d, quota park %0d",
            n_same_set,
            n_victim_park,
            n_bib_park,
@@ -952,14 +1063,15 @@ module tb_hn_pipe #(
            n_park_full,
            n_evict,
            n_hit,
-           n_bib_write
+           n_bib_write,
+           n_quota_park
            ));
     end
     if (errors != 0 || lookups == 0) $fatal(1, "FAIL: %0d errors, seed %0d", errors, seed);
     $display(
-        "PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks, %0d BIB writes, %0d planted ECC errors",
-        seed, lookups, n_same_set, n_victim_park, n_evict, n_park_set, n_park_full, n_bib_write,
-        n_ecc);
+        "PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks (%0d by the quota), %0d BIB writes, %0d planted ECC errors",
+        seed, lookups, n_same_set, n_victim_park, n_evict, n_park_set, n_park_full, n_quota_park,
+        n_bib_write, n_ecc);
     $finish;
   end
 
