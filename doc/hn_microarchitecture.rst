@@ -430,6 +430,47 @@ back-to-back lookups see each other. For the lookup right behind, S3 patches
 only the way that the lookup ahead changed, because the rest was written
 back as corrected.
 
+Error injection
+~~~~~~~~~~~~~~~
+
+While ``inj_single`` or ``inj_double`` is high, the next S3 that writes its
+filter row (a changed entry or a write-back of a corrected or uncorrectable
+row; the init sweep never) flips data bit 0 of way ``inj_way``'s codeword
+after encoding, and bit 1 as well for ``inj_double``, which wins. A flipped
+data bit of the Hsiao code is a single error, which the next read corrects,
+and two are an even-weight syndrome, which it reports as uncorrectable.
+``inj_used`` is high in the cycle of that write. The registers must clear
+both fields at that clock edge (the specification clears them in the cycle
+they are used), so the pipeline sees them low from the next cycle on and
+injects once.
+
+The forwarded copies of the row are clean, so S3 registers with them that
+its write injected an error, whether double, and the way. The next lookup
+of the set finds the error whichever way it gets the row:
+
+* right behind (S3 one cycle later): its errors come from the injected flag
+  in place of its own S2 errors, as for any row the lookup ahead wrote, and a
+  double error reads the way as invalid and without a hit;
+* two behind (S2 while the write is forwarded): the forwarded row replaces
+  the RAM row, and its errors come from the flag; a double error clears the
+  way in the row before the tag compare;
+* later: the RAM holds the flipped word and the decoder finds it.
+
+That lookup counts the correctable error in ``ECC_CORR`` or logs the way as
+``ERR_FILTER_UNCORR``, and writes the row back clean, so the lookups behind
+it find no error. The same holds for every other forwarded row, so no
+lookup sees an error that an earlier lookup of the set has already written
+back.
+
+Lookup events
+~~~~~~~~~~~~~
+
+``ev_hit`` or ``ev_miss`` is high for each S3 that ends ``OUT_ACTIVE``:
+``ev_hit`` when the line was in a valid way (a way read uncorrectable is
+invalid), ``ev_miss`` otherwise. A lookup that parks raises neither, so each
+request that is not refused counts once, at the lookup that makes it
+active.
+
 The victim of an allocation is the lowest invalid way, else the lowest valid
 way that is neither busy nor marked in the NRU row, else the lowest way that
 is not busy. An invalid way is taken even when busy, because no transaction

@@ -3,6 +3,8 @@
 // table, picks a victim, writes both rows and hands the tracker its result.
 // The rows S3 writes are registered and replace the RAM rows of a lookup one
 // or two behind on the same set, so back-to-back lookups see each other.
+// FILTER_INJECT flips data bits of one way in the next row a lookup writes,
+// and the forwarded copies carry the same error to the lookups behind.
 
 module atc_hn_pipe #(
     parameter SET_W = 10
@@ -53,21 +55,21 @@ module atc_hn_pipe #(
     output wire        err_valid,
     output wire [55:0] err_rec,
 
-    /* verilator lint_off UNUSEDSIGNAL */
     // BIB quota and reservations
     input wire [     15:0] bib_may_take,
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [      4:0] bib_free_count,
     input wire             resv_bib_valid,
     input wire [      5:0] resv_bib_idx,
     input wire             resv_set_valid,
     input wire [      5:0] resv_set_idx,
     input wire [SET_W-1:0] resv_set,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // Error injection
+    // Error injection into the next row written by a lookup
     input  wire       inj_single,
     input  wire       inj_double,
     input  wire [3:0] inj_way,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire       inj_used,
 
     // Lookup events for the counters
@@ -101,6 +103,17 @@ module atc_hn_pipe #(
         if (ways[k]) begin
           lowest_way = k[HN_WAY_W-1:0];
         end
+      end
+    end
+  endfunction
+
+  // Every bit of the entries of the ways set in a vector
+  function [ENTRIES_W-1:0] way_mask;
+    input [HN_WAYS-1:0] ways;
+    integer k;
+    begin
+      for (k = 0; k < HN_WAYS; k = k + 1) begin
+        way_mask[k*ENTRY_W+:ENTRY_W] = {ENTRY_W{ways[k]}};
       end
     end
   endfunction
@@ -188,6 +201,12 @@ module atc_hn_pipe #(
   reg [HN_WAYS-1:0] fwd_patch_next;
   reg [ENTRY_W-1:0] fwd_entry_reg;
   reg [ENTRY_W-1:0] fwd_entry_next;
+  reg fwd_inj_reg;
+  reg fwd_inj_next;
+  reg fwd_inj_double_reg;
+  reg fwd_inj_double_next;
+  reg [HN_WAY_W-1:0] fwd_inj_way_reg;
+  reg [HN_WAY_W-1:0] fwd_inj_way_next;
   reg prev_busy_valid_reg;
   reg prev_busy_valid_next;
   reg [HN_WAY_W-1:0] prev_busy_way_reg;
@@ -218,6 +237,7 @@ module atc_hn_pipe #(
   wire s2_fwd;
   wire s2_fwd_nru;
   reg [ENTRIES_W-1:0] ram_row;
+  reg [HN_WAYS-1:0] fwd_bad;
   reg [ENTRIES_W-1:0] s2_row;
   reg [HN_WAYS-1:0] s2_hit;
 
@@ -272,6 +292,8 @@ module atc_hn_pipe #(
   reg [ENTRIES_W-1:0] row_new;
   reg [HN_WAYS-1:0] nru_new;
   reg row_wr;
+  reg inj_apply;
+  reg [HN_ROW_W-1:0] inj_flip;
   reg [HN_WAY_W-1:0] err_way;
   integer w;
 
@@ -349,7 +371,8 @@ module atc_hn_pipe #(
   assign bq_laddr = s2_laddr_reg;
 
   // A row written by S3 in the last cycle is newer than the RAM's, and it is
-  // clean, so its errors were already counted
+  // clean, so its errors were already counted, unless the write injected
+  // one: then the forwarded row has the error that the RAM holds.
   assign s2_fwd = fwd_valid_reg && fwd_set_reg == s2_set;
   assign s2_fwd_nru = fwd_nru_valid_reg && fwd_set_reg == s2_set;
 
@@ -357,8 +380,9 @@ module atc_hn_pipe #(
   always @* begin
     for (w = 0; w < HN_WAYS; w = w + 1) begin
       ram_row[w*ENTRY_W+:ENTRY_W] = dec_uncorr[w] ? {ENTRY_W{1'b0}} : dec_data[w][ENTRY_W-1:0];
+      fwd_bad[w] = fwd_inj_reg && fwd_inj_double_reg && fwd_inj_way_reg == w[HN_WAY_W-1:0];
     end
-    s2_row = s2_fwd ? fwd_row_reg : ram_row;
+    s2_row = s2_fwd ? (fwd_row_reg & ~way_mask(fwd_bad)) : ram_row;
     for (w = 0; w < HN_WAYS; w = w + 1) begin
       s2_hit[w] = s2_row[w*ENTRY_W+VALID_BIT] && s2_row[w*ENTRY_W+:TAG_W] == s2_tag;
     end
@@ -377,8 +401,8 @@ module atc_hn_pipe #(
     s3_busy_next = busy_ways;
     s3_bq_hit_next = s2_valid_reg && bq_hit;
     s3_bq_idx_next = bq_idx;
-    s3_corr_next = s2_valid_reg && !s2_fwd && (|dec_corr);
-    s3_uncorr_next = (s2_valid_reg && !s2_fwd) ? dec_uncorr : {HN_WAYS{1'b0}};
+    s3_corr_next = s2_valid_reg && (s2_fwd ? fwd_inj_reg && !fwd_inj_double_reg : |dec_corr);
+    s3_uncorr_next = !s2_valid_reg ? {HN_WAYS{1'b0}} : s2_fwd ? fwd_bad : dec_uncorr;
 
     // The lookup ahead writes its rows in this cycle
     s3_ahead_set_next = s2_valid_reg && s3_valid_reg && s3_set == s2_set;
@@ -389,7 +413,8 @@ module atc_hn_pipe #(
   // The lookup ahead changed at most one way of a shared set and wrote the
   // rest back as we corrected it, so only that way is patched, and its hit
   // comes from the line match made in S2. Patching one way keeps the wide
-  // row mux off the S3 path.
+  // row mux off the S3 path. Its errors are then the ones its write
+  // injected, and a way it stored uncorrectable reads as invalid.
   assign s3_set = s3_laddr_reg[SET_W-1:0];
   assign s3_tag = s3_laddr_reg[HN_LADDR_W-1:SET_W];
 
@@ -397,7 +422,10 @@ module atc_hn_pipe #(
     same_row = s3_ahead_set_reg && fwd_valid_reg;
     nru_c = (s3_ahead_set_reg && fwd_nru_valid_reg) ? fwd_nru_reg : s3_nru_reg;
     for (w = 0; w < HN_WAYS; w = w + 1) begin
-      if (same_row && fwd_patch_reg[w]) begin
+      if (same_row && fwd_bad[w]) begin
+        row_c[w*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+        hit_c[w] = 1'b0;
+      end else if (same_row && fwd_patch_reg[w]) begin
         row_c[w*ENTRY_W+:ENTRY_W] = fwd_entry_reg;
         hit_c[w] = s3_ahead_line_reg && fwd_entry_reg[VALID_BIT];
       end else begin
@@ -409,8 +437,8 @@ module atc_hn_pipe #(
     if (s3_ahead_set_reg && prev_busy_valid_reg) begin
       busy_c[prev_busy_way_reg] = 1'b1;
     end
-    corr_c   = s3_corr_reg && !same_row;
-    uncorr_c = same_row ? {HN_WAYS{1'b0}} : s3_uncorr_reg;
+    corr_c   = same_row ? fwd_inj_reg && !fwd_inj_double_reg : s3_corr_reg;
+    uncorr_c = same_row ? fwd_bad : s3_uncorr_reg;
 
     for (w = 0; w < HN_WAYS; w = w + 1) begin
       valid_c[w] = row_c[w*ENTRY_W+VALID_BIT];
@@ -504,6 +532,14 @@ module atc_hn_pipe #(
     // Writing back an uncorrectable row also clears its bad ways
     row_wr  = s3_valid_reg && ((touch && new_entry != way_entry) || corr_c || (|uncorr_c));
 
+    // Injection flips data bit 0, or bits 0 and 1, of the way's codeword
+    // after encoding: a single error, which corrects, or a double one,
+    // which does not. The init sweep writes no lookup row.
+    inj_apply = row_wr && init_done_reg && (inj_single || inj_double);
+    inj_flip  = {HN_ROW_W{1'b0}};
+    inj_flip[inj_way*HN_CODE_W+0] = inj_apply;
+    inj_flip[inj_way*HN_CODE_W+1] = inj_apply && inj_double;
+
     nru_new = nru_c;
     if (touch && dec_nru_touch) begin
       nru_new[way] = 1'b1;
@@ -512,7 +548,10 @@ module atc_hn_pipe #(
         nru_new[way] = 1'b1;
       end
     end
+  end
 
+  // RAM write ports, apart from the rows because the encoders sit between
+  always @* begin
     // Init sweep writes every row invalid, ahead of any lookup
     if (!init_done_reg) begin
       filt_wr_en = 1'b1;
@@ -523,7 +562,7 @@ module atc_hn_pipe #(
     end else begin
       filt_wr_en = row_wr;
       filt_wr_addr = s3_set;
-      filt_wr_data = row_code;
+      filt_wr_data = row_code ^ inj_flip;
       nru_wr_en = s3_valid_reg && nru_new != nru_c;
       nru_wr_data = nru_new;
     end
@@ -595,6 +634,9 @@ module atc_hn_pipe #(
     fwd_patch_next = {HN_WAYS{1'b0}};
     fwd_patch_next[way] = touch;
     fwd_entry_next = new_entry;
+    fwd_inj_next = inj_apply;
+    fwd_inj_double_next = inj_double;
+    fwd_inj_way_next = inj_way;
     prev_busy_valid_next = touch && dec_keep;
     prev_busy_way_next = way;
     prev_victim_valid_next = bib_alloc_valid;
@@ -614,6 +656,7 @@ module atc_hn_pipe #(
       fwd_valid_reg <= 1'b0;
       fwd_nru_valid_reg <= 1'b0;
       fwd_patch_reg <= {HN_WAYS{1'b0}};
+      fwd_inj_reg <= 1'b0;
       prev_busy_valid_reg <= 1'b0;
       prev_victim_valid_reg <= 1'b0;
     end else begin
@@ -627,6 +670,7 @@ module atc_hn_pipe #(
       fwd_valid_reg <= fwd_valid_next;
       fwd_nru_valid_reg <= fwd_nru_valid_next;
       fwd_patch_reg <= fwd_patch_next;
+      fwd_inj_reg <= fwd_inj_next;
       prev_busy_valid_reg <= prev_busy_valid_next;
       prev_victim_valid_reg <= prev_victim_valid_next;
     end
@@ -661,15 +705,18 @@ module atc_hn_pipe #(
     fwd_row_reg <= fwd_row_next;
     fwd_nru_reg <= fwd_nru_next;
     fwd_entry_reg <= fwd_entry_next;
+    fwd_inj_double_reg <= fwd_inj_double_next;
+    fwd_inj_way_reg <= fwd_inj_way_next;
     prev_busy_way_reg <= prev_busy_way_next;
     prev_victim_laddr_reg <= prev_victim_laddr_next;
     prev_victim_idx_reg <= prev_victim_idx_next;
   end
 
-  // Injection and lookup events, not built yet
-  assign inj_used = 1'b0;
-  assign ev_hit = 1'b0;
-  assign ev_miss = 1'b0;
+  // Injection and lookup events. Each lookup that ends active counts once,
+  // as a hit when it found its line in a valid way.
+  assign inj_used = inj_apply;
+  assign ev_hit = active && hit_any;
+  assign ev_miss = active && !hit_any;
 
 
 endmodule

@@ -29,6 +29,12 @@ module atc_hn_pipe_chk #(
     input logic                     ecc_corr_valid,
     input logic                     err_valid,
     input logic [             15:0] bib_may_take,
+    input logic                     inj_single,
+    input logic                     inj_double,
+    input logic [              3:0] inj_way,
+    input logic                     inj_used,
+    input logic                     ev_hit,
+    input logic                     ev_miss,
     // Internal
     input logic                     s2_valid_reg,
     input logic [              2:0] s3_op_reg,
@@ -271,9 +277,55 @@ module atc_hn_pipe_chk #(
   a_ecc_with_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) ecc_corr_valid || err_valid |-> s3_valid);
 
+  // Injection: the next row a lookup writes after SINGLE or DOUBLE is set
+  // takes the error, and the next lookup of that set finds it, however close
+  // behind it comes
+  logic [SETS-1:0] inj_pend;
+  logic [SETS-1:0] inj_pend_double;
+  logic [     3:0] inj_pend_way    [SETS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inj_pend <= '0;
+    end else begin
+      if (s3_valid) inj_pend[s3_set] <= 1'b0;
+      if (inj_used) begin
+        inj_pend[filt_wr_addr] <= 1'b1;
+        inj_pend_double[filt_wr_addr] <= inj_double;
+        inj_pend_way[filt_wr_addr] <= inj_way;
+      end
+    end
+  end
+
+  a_inj_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inj_used |-> s3_valid && init_done && filt_wr_en && (inj_single || inj_double));
+
+  a_inj_next_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done && filt_wr_en && (inj_single || inj_double) |-> inj_used);
+
+  a_inj_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && inj_pend[s3_set] |->
+      (inj_pend_double[s3_set] ? uncorr_c[inj_pend_way[s3_set]] && err_valid : ecc_corr_valid));
+
+  // Lookup events: one per lookup that ends active, a hit when its line was
+  // in a valid way
+  a_lookup_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ev_hit || ev_miss) == (s3_valid && s3_out == OUT_ACTIVE) && !(ev_hit && ev_miss));
+
+  a_hit_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_hit |-> |hit_c);
+
+  a_miss_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_miss |-> hit_c == '0);
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {init_done, iss_ready, s3_valid, snp_req_valid, bib_alloc_valid, ecc_corr_valid, err_valid}
+      {init_done, iss_ready, s3_valid, snp_req_valid, bib_alloc_valid, ecc_corr_valid, err_valid,
+       inj_used, ev_hit, ev_miss}
   ));
 
   a_known_result :

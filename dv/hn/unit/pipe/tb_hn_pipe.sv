@@ -231,12 +231,22 @@ module tb_hn_pipe #(
   bit [3:0] prev_way;
   bit prev_victim_valid;
 
-  // Error planted in a filter word, seen by the next lookup of its set
-  bit ecc_pending;
-  bit ecc_double;
-  int ecc_set;
-  int ecc_way;
+  // Errors planted in a filter word, or injected through FILTER_INJECT, by
+  // set: seen by the next lookup of the set
+  bit ecc_pend[SETS];
+  bit ecc_dbl[SETS];
+  int ecc_way_of[SETS];
+  bit ecc_injected[SETS];
+  int ecc_at[SETS];
   int n_ecc = 0;
+
+  // Injection through the pipeline's port, armed in random cycles of a phase
+  int inj_pct = 0;
+  int n_inj = 0;
+  int n_inj_used = 0;
+  int n_inj_dist[3];
+  int n_inj_double = 0;
+  int n_ev = 0;
   bit [38:0] prev_victim_line;
   bit [3:0] prev_victim_idx;
 
@@ -306,7 +316,7 @@ module tb_hn_pipe #(
     next_issue = '{default: 0};
     prev_valid = 0;
     prev_victim_valid = 0;
-    ecc_pending = 0;
+    for (int s = 0; s < SETS; s++) ecc_pend[s] = 0;
   endtask
 
   // One lookup in S3, from the rules of the filter alone
@@ -341,6 +351,9 @@ module tb_hn_pipe #(
     bit [15:0] new_pres;
     bit [38:0] victim_line = 0;
     bit [3:0] alloc_idx = bib_alloc_idx;
+    bit row_changed = 0;
+    bit ecc_here = ecc_pend[set];
+    bit exp_inj;
 
     if (prev_valid && prev_way_valid && prev_set == set) busy[prev_way] = 1;
     if (prev_valid && prev_set == set) n_same_set++;
@@ -457,6 +470,10 @@ module tb_hn_pipe #(
         n_evict++;
       end
       if (alloc || hit) begin
+        row_changed = f_valid[set][way] != keep ||
+            f_unique[set][way] != (keep && new_unique) ||
+            f_pres[set][way] != (keep ? new_pres : 16'(0)) ||
+            f_tag[set][way] != (keep ? tag : '0);
         f_valid[set][way] = keep;
         f_unique[set][way] = keep && new_unique;
         f_pres[set][way] = keep ? new_pres : 16'(0);
@@ -540,23 +557,60 @@ module tb_hn_pipe #(
            l.cls
            ));
     end
-    if (ecc_pending && set == ecc_set) begin
-      if (ecc_corr_valid !== !ecc_double || err_valid !== ecc_double) begin
+    if (ecc_here) begin
+      if (ecc_corr_valid !== !ecc_dbl[set] || err_valid !== ecc_dbl[set]) begin
         fail($sformatf(
-             "lookup %0d: ECC events %b/%b, expected %b/%b",
+             "lookup %0d: ECC events %b/%b, expected %b/%b (%s %0d cycles before)",
              l.idx,
              ecc_corr_valid,
              err_valid,
-             !ecc_double,
-             ecc_double
+             !ecc_dbl[set],
+             ecc_dbl[set],
+             ecc_injected[set] ? "injected" : "planted",
+             cycle - ecc_at[set]
              ));
-      end else if (ecc_double && err_rec !== {ERR_FILTER_UNCORR, 5'd0, 8'(ecc_way), 39'(set)}) begin
+      end else if (ecc_dbl[set] &&
+                   err_rec !== {ERR_FILTER_UNCORR, 5'd0, 8'(ecc_way_of[set]), 39'(set)}) begin
         fail($sformatf("lookup %0d: error record %h", l.idx, err_rec));
       end
-      ecc_pending = 0;
-      n_ecc++;
+      ecc_pend[set] = 0;
+      if (ecc_injected[set]) begin
+        n_inj++;
+        n_inj_dist[cycle-ecc_at[set] > 2 ? 2 : cycle-ecc_at[set]-1]++;
+      end else begin
+        n_ecc++;
+      end
     end else if (err_valid !== 1'b0 || ecc_corr_valid !== 1'b0) begin
       fail("ECC event without a planted error");
+    end
+
+    // Counter events
+    if (ev_hit !== (out == OUT_ACTIVE && hit) || ev_miss !== (out == OUT_ACTIVE && !hit)) begin
+      fail($sformatf("lookup %0d: events hit %b miss %b, outcome %0d hit %b", l.idx, ev_hit,
+                     ev_miss, out, hit));
+    end
+    if (out == OUT_ACTIVE) n_ev++;
+
+    // The row is written when an entry changes or an error is written back,
+    // and the first such write after an arming takes the injected error
+    exp_inj = (inj_single || inj_double) && (row_changed || ecc_here);
+    if (inj_used !== exp_inj) begin
+      fail($sformatf("lookup %0d: injection %b, expected %b", l.idx, inj_used, exp_inj));
+    end
+    if (exp_inj) begin
+      ecc_pend[set] = 1;
+      ecc_dbl[set] = inj_double;
+      ecc_way_of[set] = inj_way;
+      ecc_injected[set] = 1;
+      ecc_at[set] = cycle;
+      n_inj_used++;
+      if (inj_double) begin
+        n_inj_double++;
+        f_valid[set][inj_way] = 0;
+        f_unique[set][inj_way] = 0;
+        f_pres[set][inj_way] = '0;
+        f_tag[set][inj_way] = '0;
+      end
     end
 
     // What the tracker and the BIB keep from it
@@ -778,6 +832,8 @@ module tb_hn_pipe #(
     quota_stable <= quota_stable + 1;
     if (!rst_n) begin
       model_clear();
+      inj_single <= 1'b0;
+      inj_double <= 1'b0;
       snp_done_valid <= 1'b0;
       wr_done_valid <= 1'b0;
       aw_ready <= 1'b0;
@@ -792,6 +848,7 @@ module tb_hn_pipe #(
         lookups++;
       end else begin
         if (s3_valid !== 1'b0) fail("S3 result without a lookup");
+        if (inj_used !== 1'b0 || ev_hit !== 1'b0 || ev_miss !== 1'b0) fail("events without a lookup");
         prev_valid = 0;
         prev_victim_valid = 0;
       end
@@ -818,6 +875,23 @@ module tb_hn_pipe #(
       end
 
       bib_events();
+
+      // FILTER_INJECT as the registers keep it: cleared by its use, armed
+      // again at random
+      if (inj_used) begin
+        inj_single <= 1'b0;
+        inj_double <= 1'b0;
+      end else if (!inj_single && !inj_double && $urandom_range(0, 99) < inj_pct) begin
+        case ($urandom_range(0, 2))
+          0: inj_single <= 1'b1;
+          1: inj_double <= 1'b1;
+          default: begin
+            inj_single <= 1'b1;
+            inj_double <= 1'b1;
+          end
+        endcase
+        inj_way <= 4'($urandom);
+      end
 
       // Next issue, directed first
       if (!(iss_valid && !iss_ready)) begin
@@ -892,6 +966,9 @@ module tb_hn_pipe #(
     lookup_t first;
     int b0;
     int b1;
+    int ecc_set;
+    int ecc_way;
+    bit ecc_double;
     for (int n = 0; n < count; n++) begin
       drain();
       ecc_set = $urandom_range(0, SETS - 1);
@@ -908,7 +985,11 @@ module tb_hn_pipe #(
         f_pres[ecc_set][ecc_way] = '0;
         f_tag[ecc_set][ecc_way] = '0;
       end
-      ecc_pending = 1;
+      ecc_pend[ecc_set] = 1;
+      ecc_dbl[ecc_set] = ecc_double;
+      ecc_way_of[ecc_set] = ecc_way;
+      ecc_injected[ecc_set] = 0;
+      ecc_at[ecc_set] = cycle;
 
       // Two lookups of the set: the first sees the error, the second not,
       // also when it follows right behind the write-back
@@ -926,7 +1007,7 @@ module tb_hn_pipe #(
         if (n % 4 < 2) drain();
       end
       drain();
-      if (ecc_pending) fail("planted filter error not seen");
+      if (ecc_pend[ecc_set]) fail("planted filter error not seen");
     end
   endtask
 
@@ -1011,6 +1092,7 @@ module tb_hn_pipe #(
     inj_single = 1'b0;
     inj_double = 1'b0;
     inj_way = '0;
+    for (int k = 0; k < 3; k++) n_inj_dist[k] = 0;
     set_quota(0);
 
     do_reset();
@@ -1023,6 +1105,36 @@ module tb_hn_pipe #(
 
     victim_back_to_back();
     ecc_errors(40);
+
+    // Injected errors, looked up right behind the injecting lookup, two
+    // behind and later: one hot set, then all sets
+    inj_pct = 20;
+    hot_sets = 1;
+    active_hold = 6;
+    bib_hold = 10;
+    run(3000);
+    hot_sets = SETS;
+    run(2000);
+    inj_pct = 0;
+    repeat (2) @(posedge clk);
+    if (inj_single || inj_double) begin
+      // Armed at the end: a lookup that writes uses it
+      hot_sets = 1;
+      traffic = 1;
+      while (inj_single || inj_double) @(posedge clk);
+      drain();
+    end
+    for (int s = 0; s < SETS; s++) begin
+      if (ecc_pend[s]) begin
+        lookup_t l = random_lookup();
+        l.laddr[SET_W-1:0] = SET_W'(s);
+        l.valid = 1;
+        directed.push_back(l);
+        drain();
+        if (ecc_pend[s]) fail("injected filter error not seen");
+      end
+    end
+    hot_sets = 1;
 
     // Every way busy and a full BIB
     active_hold = 400;
@@ -1053,9 +1165,11 @@ module tb_hn_pipe #(
 
     if (n_same_set == 0 || n_victim_park == 0 || n_bib_park == 0 || n_park_set == 0 ||
         n_park_full == 0 || n_evict == 0 || n_hit == 0 || n_bib_write == 0 || n_ecc != 40 ||
-        n_quota_park == 0 || n_quota_checked == 0) begin
+        n_quota_park == 0 || n_quota_checked == 0 || n_inj_used == 0 || n_inj_double == 0 ||
+        n_inj_used == n_inj_double || n_inj_dist[0] == 0 || n_inj_dist[1] == 0 ||
+        n_inj_dist[2] == 0 || n_ev == 0) begin
       fail($sformatf(
-           "case not reached: same set %0d, victim park %0d, BIB park %0d, set park %0d, full park %0d, evict %0d, hit %0d, BIB write %0d, quota park %0d",
+           "case not reached: same set %0d, victim park %0d, BIB park %0d, set park %0d, full park %0d, evict %0d, hit %0d, BIB write %0d, quota park %0d, injections %0d (%0d double) seen %0d/%0d/%0d cycles after",
            n_same_set,
            n_victim_park,
            n_bib_park,
@@ -1064,14 +1178,20 @@ module tb_hn_pipe #(
            n_evict,
            n_hit,
            n_bib_write,
-           n_quota_park
+           n_quota_park,
+           n_inj_used,
+           n_inj_double,
+           n_inj_dist[0],
+           n_inj_dist[1],
+           n_inj_dist[2]
            ));
     end
     if (errors != 0 || lookups == 0) $fatal(1, "FAIL: %0d errors, seed %0d", errors, seed);
     $display(
-        "PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks (%0d by the quota), %0d BIB writes, %0d planted ECC errors",
+        "PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks (%0d by the quota), %0d BIB writes, %0d planted ECC errors, %0d injected (%0d double) and seen 1/2/more cycles after %0d/%0d/%0d",
         seed, lookups, n_same_set, n_victim_park, n_evict, n_park_set, n_park_full, n_quota_park,
-        n_bib_write, n_ecc);
+        n_bib_write, n_ecc, n_inj_used, n_inj_double, n_inj_dist[0], n_inj_dist[1],
+        n_inj_dist[2]);
     $finish;
   end
 
