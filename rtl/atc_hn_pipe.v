@@ -59,10 +59,8 @@ module atc_hn_pipe #(
     input wire [     15:0] bib_may_take,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [      4:0] bib_free_count,
-    input wire             resv_bib_valid,
-    input wire [      5:0] resv_bib_idx,
-    input wire             resv_set_valid,
-    input wire [      5:0] resv_set_idx,
+    input wire             resv_valid,
+    input wire [      5:0] resv_idx,
     input wire [SET_W-1:0] resv_set,
     /* verilator lint_on UNUSEDSIGNAL */
 
