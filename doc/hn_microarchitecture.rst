@@ -34,8 +34,10 @@ Module              Owns
 ``atc_hn_intake``   holding buffer with registered READY, room bits, slice and
                     opcode checks, the request line into the data buffer
 ``atc_hn_tracker``  64 entries, the line match and per-line queues, issue
-                    arbiter, parks and wake-ups, plans, slice access and
-                    completion requests, CompAck, retire
+                    arbiter (``atc_hn_issue``, with the age matrix), parks
+                    and wake-ups, the reservation of the bounded waits
+                    (``atc_hn_resv``), plans, slice access and completion
+                    requests, CompAck, retire
 ``atc_hn_pipe``     init sweep, S1 to S3, filter and NRU RAMs, SECDED, same-set
                     forwarding, busy ways, BIB match, decision table
                     (``atc_hn_decide``), victim choice, snoop requests
@@ -124,14 +126,20 @@ pipeline adds the way that S3 makes busy in the same cycle.
   pipeline has sent this entry's snoop in the same cycle.
 * ``OUT_PARK_BIB`` with ``s3_bib_idx``: the line is in the BIB. Wait for that
   entry's free.
-* ``OUT_PARK_SET``: an allocation found every way of the set busy. Wait for
+* ``OUT_PARK_SET``: an allocation found every way of the set busy, or
+  another entry holds the reservation and its set is this lookup's. Wait for
   the retire of an entry that holds a way of the same set.
 * ``OUT_PARK_FULL``: an allocation must evict a held line and the BIB is
-  full, or the request's class may not take a BIB entry (``bib_may_take``).
-  Wait for any BIB free.
+  full, the request's class may not take a BIB entry (``bib_may_take``), or
+  another entry holds the reservation. Wait for any BIB free.
 
 The outcomes are checked in this order, so a line in the BIB parks whatever
-its opcode.
+its opcode. While ``resv_valid`` is high and ``resv_idx`` is not the
+lookup's entry, the lookup is another entry's: it parks ``OUT_PARK_SET`` if
+its set is ``resv_set``, whatever it needs, and ``OUT_PARK_FULL`` if it
+needs a BIB entry. The holder's own lookups follow the ordinary rules. The
+holder is judged at S3 from the registered ``resv_*``, so a lookup of the
+holder issued before the reservation was given counts as the holder's.
 
 Filter pipeline and BIB
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -205,7 +213,9 @@ Signal                 From, to     Meaning
 ``bib_may_take``       BIB, pipe    per class, registered: the class may
                                     take a BIB entry in this cycle
 ``bib_free_count``     BIB, pipe    free BIB entries in this cycle, counting
-                                    the previous cycle's allocation
+                                    the previous cycle's allocation (not
+                                    used by the pipeline under the single
+                                    reservation)
 ``resv_valid``,        tracker,     holder of the reservation and its set
 ``resv_idx``,          pipe
 ``resv_set``
@@ -273,12 +283,13 @@ Issue arbiter
 ~~~~~~~~~~~~~
 
 An entry may issue when it is valid, not refused, the head of its line and
-waiting. The arbiter serves classes round-robin, starting after the class it
-issued last, and within the chosen class it picks the oldest entry. Age is
-kept in a matrix with one flop for every pair of entries: bit ``j`` of row
-``i`` is set when entry ``j`` was allocated before entry ``i``, and an
-allocation clears the pair's view of the new entry. A head offered and not
-taken is held until the pipeline takes it.
+waiting. The arbiter (``atc_hn_issue``) serves classes round-robin, starting
+after the class it issued last, and within the chosen class it picks the
+oldest entry. Age is kept in a matrix with one flop for every pair of
+entries: bit ``j`` of row ``i`` is set when entry ``j`` was allocated before
+entry ``i``, and an allocation clears the pair's view of the new entry. A
+head offered and not taken is held until the pipeline takes it. The
+reservation orders the waiting entries by the same matrix.
 
 Line queues
 ~~~~~~~~~~~
@@ -361,7 +372,54 @@ lookup is still in the pipeline. The tracker therefore notes every retire
 and every BIB free from the issue cycle to the S3 result, both included. If
 any came, a park result makes the entry ready to issue again at once instead
 of parking it. It does not matter whether the event would have woken this
-entry, because a lookup repeated in vain only costs a pipeline slot.
+entry, because a lookup repeated in vain only costs a pipeline slot. While
+the reservation is held, the waits for a resource follow its rules below,
+and the tracker keeps a second note for them.
+
+Reservation
+~~~~~~~~~~~
+
+``atc_hn_resv`` keeps, for every entry, whether it waits for a resource:
+set by an S3 result ``OUT_PARK_SET`` or ``OUT_PARK_FULL`` (the parks that
+the reservation causes included), cleared by ``OUT_ACTIVE`` or
+``OUT_PARK_BIB``, and kept while a repeated lookup is in the pipeline. It
+also holds the reservation: a holder flag, the holder's entry as a one-hot
+vector and as ``resv_idx``, and its set ``resv_set``, all registered.
+
+* Release. An S3 result of the holder that ends its wait (active, or parked
+  on its line's BIB entry, which cannot happen while it heads its line)
+  clears the holder flag at the end of that cycle, ``R``.
+* Assignment. In a cycle with no holder, the waits after that cycle's S3
+  result are the candidates, and the one with no older candidate in the age
+  matrix is the holder from the next cycle on. A release in cycle ``R``
+  therefore leaves cycle ``R + 1`` without a holder, and the next holder
+  holds from ``R + 2``: one cycle in which S3 holds back nothing, as the
+  specification states. An entry that starts to wait while none holds the
+  reservation holds it from the next cycle if it is the oldest. The path
+  from ``s3_out`` through the age compare ends in the holder registers.
+* Wake-ups. While the reservation is held, a retire or BIB free wakes a
+  parked ``OUT_PARK_SET`` or ``OUT_PARK_FULL`` entry only if it is the
+  holder. ``OUT_PARK_BIB`` entries do not wait for a resource and are woken
+  by their BIB entry as before. The release wakes every parked waiting
+  entry, and the new holder is woken in the cycle of its assignment.
+* In-flight note. Besides the note of any retire or BIB free, which decides
+  for an ``OUT_PARK_BIB`` result, each lookup notes the events that would
+  have woken it as a waiting entry: a retire or BIB free while no other
+  entry holds the reservation, a release, and its own assignment. An
+  ``OUT_PARK_SET`` or ``OUT_PARK_FULL`` result is repeated at once if one
+  came, so the holder's lookup that was in the pipeline at its assignment
+  is repeated if it parks.
+
+No waiting entry is stranded. A parked waiting entry with no holder present
+is given the reservation, or an older one is, in the next cycle. Once an
+entry holds it, every other parked waiting entry is woken by the release,
+and the holder is woken by the events its park names, which come because
+only the holder may take a BIB entry or a way of its set: the BIB entries
+and the transactions of its set finish by themselves. Its lookup issued
+after a retire of a way holder of its set allocates (or parks for the BIB),
+and its lookup whose S3 comes after a BIB free that leaves its class able
+to take an entry takes one, because ``bib_may_take`` only rises while no
+other entry allocates and the quota is unchanged.
 
 Retire
 ~~~~~~

@@ -5,6 +5,8 @@ rtl/atc_secded_dec.v
 rtl/atc_quota_terms.v
 rtl/atc_fe_quota.v
 rtl/atc_hn_intake.v
+rtl/atc_hn_issue.v
+rtl/atc_hn_resv.v
 rtl/atc_hn_tracker.v
 rtl/atc_hn_decide.v
 rtl/atc_hn_pipe.v

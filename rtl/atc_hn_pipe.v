@@ -55,14 +55,16 @@ module atc_hn_pipe #(
     output wire        err_valid,
     output wire [55:0] err_rec,
 
-    // BIB quota and reservations
+    // BIB quota and the reservation of the bounded waits. The free count is
+    // not needed under the single reservation, which holds back every other
+    // BIB allocation.
     input wire [     15:0] bib_may_take,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [      4:0] bib_free_count,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire             resv_valid,
     input wire [      5:0] resv_idx,
     input wire [SET_W-1:0] resv_set,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Error injection into the next row written by a lookup
     input  wire       inj_single,
@@ -281,6 +283,7 @@ module atc_hn_pipe #(
   reg [HN_LADDR_W-1:0] victim_laddr;
   reg prev_victim_match;
   reg bib_take;
+  reg resv_other;
   reg bib_line;
   reg active;
   reg touch;
@@ -498,11 +501,16 @@ module atc_hn_pipe #(
     bib_line = s3_bq_hit_reg || prev_victim_match;
     s3_bib_idx = prev_victim_match ? prev_victim_idx_reg : s3_bq_idx_reg;
 
+    // While another entry holds the reservation, every lookup of its set
+    // waits, and so does every lookup that needs a BIB entry. The holder's
+    // lookups follow the ordinary rules.
+    resv_other = resv_valid && resv_idx != s3_idx_reg;
+
     if (bib_line) begin
       s3_out = OUT_PARK_BIB;
-    end else if (dec_alloc && !victim_found) begin
+    end else if ((dec_alloc && !victim_found) || (resv_other && resv_set == s3_set)) begin
       s3_out = OUT_PARK_SET;
-    end else if (dec_alloc && evict && !bib_take) begin
+    end else if (dec_alloc && evict && (!bib_take || resv_other)) begin
       s3_out = OUT_PARK_FULL;
     end else begin
       s3_out = OUT_ACTIVE;

@@ -3,7 +3,10 @@
 // line heads are offered to the filter pipeline (classes round-robin, oldest
 // first within a class). S3 parks a head or hands it a plan, and we then ask
 // for the slice accesses and the completion as their events come in and
-// retire the entry, one a cycle, once everything is in.
+// retire the entry, one a cycle, once everything is in. The reservation of
+// the bounded waits (atc_hn_resv) goes to the oldest entry waiting for a way
+// or a BIB entry; while it is held, only the holder is woken by retires and
+// BIB frees, and its release wakes every waiting entry.
 
 module atc_hn_tracker #(
     parameter SET_W = 10
@@ -116,8 +119,6 @@ module atc_hn_tracker #(
 
   integer i;
   integer c;
-  genvar gi;
-  genvar gj;
 
   // Bits strictly below each position, as a log-depth prefix OR
   function [N-1:0] below_any;
@@ -169,6 +170,7 @@ module atc_hn_tracker #(
   reg  [           N-1:0] park_reg;
   reg  [           N-1:0] active_reg;
   reg  [           N-1:0] woken_reg;
+  reg  [           N-1:0] woken_res_reg;
   reg  [           N-1:0] valid_next;
   reg  [           N-1:0] err_next;
   reg  [           N-1:0] head_next;
@@ -178,6 +180,7 @@ module atc_hn_tracker #(
   reg  [           N-1:0] park_next;
   reg  [           N-1:0] active_next;
   reg  [           N-1:0] woken_next;
+  reg  [           N-1:0] woken_res_next;
 
   // Plan progress
   reg  [           N-1:0] snp_pend_reg;
@@ -267,6 +270,16 @@ module atc_hn_tracker #(
   reg  [           N-1:0] s3_park_oh;
   reg  [           N-1:0] s3_requeue_oh;
 
+  // Reservation
+  reg  [   N*SET_W-1:0] entry_set;
+  wire [           N-1:0] res_waiting;
+  wire [           N-1:0] res_holder;
+  wire                    res_release;
+  wire [           N-1:0] res_assign;
+  wire                    res_held;
+  reg  [           N-1:0] res_wake_ok;
+  reg  [           N-1:0] res_event;
+
   // Snoop done decode
   wire [     HN_RD_W-1:0] snp_rd;
   wire [     HN_WR_W-1:0] snp_wr;
@@ -288,18 +301,9 @@ module atc_hn_tracker #(
   reg  [           N-1:0] succ_oh;
 
   // Issue arbiter
-  reg  [  HN_CLASSES-1:0] cls_req;
-  reg  [  HN_CLASSES-1:0] cls_upper_reg;
-  reg  [  HN_CLASSES-1:0] cls_upper_next;
-  reg  [    HN_CLS_W-1:0] cls_any_idx;
-  reg  [    HN_CLS_W-1:0] cls_upper_idx;
-  reg  [    HN_CLS_W-1:0] cls_pick_idx;
-  reg  [           N-1:0] cls_cand;
-  reg  [           N-1:0] age_win;
-  reg  [           N-1:0] iss_sel;
-  reg  [    HN_TRK_W-1:0] iss_sel_idx;
-  reg                     iss_hold_reg;
-  reg  [    HN_TRK_W-1:0] iss_hold_idx_reg;
+  reg  [N*HN_CLS_W-1:0] entry_cls;
+  wire [           N-1:0] iss_sel;
+  wire [    HN_TRK_W-1:0] iss_sel_idx;
   wire [         N*N-1:0] older_flat;
 
   // Completion fields
@@ -345,7 +349,11 @@ module atc_hn_tracker #(
     iss_oh = iss_sel & {N{iss_fire}};
     s3_act_oh = s3_oh & {N{s3_active}};
     s3_park_oh = s3_oh & {N{!s3_active}};
-    s3_requeue_oh = s3_park_oh & (woken_reg | {N{wake_event}});
+    // A park on the line's BIB entry is repeated after any retire or BIB
+    // free seen in flight; a wait for a resource only after an event that
+    // would have woken it
+    s3_requeue_oh = s3_park_oh & ((s3_out == OUT_PARK_BIB) ? (woken_reg | {N{wake_event}}) :
+                                                             (woken_res_reg | res_event));
   end
 
   // Line match at allocation
@@ -374,16 +382,50 @@ module atc_hn_tracker #(
   assign retire_set = laddr_reg[retire_idx][SET_W-1:0];
   assign retire_frees_way = retire_valid && active_reg[retire_idx] && retire_plan[PLAN_WAY_VALID];
 
+  // While the reservation is held, retires and BIB frees wake only the
+  // holder among the entries that wait for a resource, and the release wakes
+  // all of them. The entry given the reservation is woken at once, and a
+  // lookup of it in flight is repeated if it parks.
   always @* begin
+    res_wake_ok = {N{!res_held}} | res_holder;
+    res_event = ({N{wake_event}} & res_wake_ok) | {N{res_release}} | res_assign;
     for (i = 0; i < N; i = i + 1) begin
       case (why_reg[i])
         OUT_PARK_BIB: park_wake[i] = bib_free_valid && bib_free_idx == park_bib_reg[i];
-        OUT_PARK_SET: park_wake[i] = retire_frees_way && laddr_reg[i][SET_W-1:0] == retire_set;
-        default: park_wake[i] = bib_free_valid;
+        OUT_PARK_SET:
+        park_wake[i] = retire_frees_way && laddr_reg[i][SET_W-1:0] == retire_set && res_wake_ok[i];
+        default: park_wake[i] = bib_free_valid && res_wake_ok[i];
       endcase
     end
-    park_wake = park_wake & park_reg;
+    park_wake = (park_wake | (res_waiting & {N{res_release}}) | res_assign) & park_reg;
   end
+
+  always @* begin
+    for (i = 0; i < N; i = i + 1) begin
+      entry_set[i*SET_W+:SET_W] = laddr_reg[i][SET_W-1:0];
+    end
+  end
+
+  atc_hn_resv #(
+      .SET_W(SET_W)
+  ) u_resv (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .older_flat (older_flat),
+      .entry_set  (entry_set),
+      .s3_valid   (s3_valid),
+      .s3_idx     (s3_idx),
+      .s3_out     (s3_out),
+      .waiting    (res_waiting),
+      .holder_oh  (res_holder),
+      .release_now(res_release),
+      .assign_oh  (res_assign),
+      .resv_valid (res_held),
+      .resv_idx   (resv_idx),
+      .resv_set   (resv_set)
+  );
+
+  assign resv_valid = res_held;
 
   // Entry state
 
@@ -401,6 +443,7 @@ module atc_hn_tracker #(
     // Retires and BIB frees seen while the lookup is in flight, the issue
     // cycle included
     woken_next = flight_next & ((woken_reg & flight_reg) | {N{wake_event}});
+    woken_res_next = flight_next & ((woken_res_reg & flight_reg) | res_event);
   end
 
   // Plan progress
@@ -457,68 +500,28 @@ module atc_hn_tracker #(
 
   // Issue arbiter
 
-  // Bit j of row i of the age matrix is set when entry j was allocated
-  // before entry i. We keep one flop a pair and clear the pair's view of the
-  // newer entry at each allocation.
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_age_row
-      assign older_flat[gi*N+gi] = 1'b0;
-      for (gj = gi + 1; gj < N; gj = gj + 1) begin : g_age_pair
-        reg first_reg;
-
-        always @(posedge clk) begin
-          if (!rst_n) first_reg <= 1'b0;
-          else if (alloc_oh[gi]) first_reg <= 1'b0;
-          else if (alloc_oh[gj]) first_reg <= 1'b1;
-        end
-
-        assign older_flat[gj*N+gi] = first_reg;
-        assign older_flat[gi*N+gj] = !first_reg;
-      end
-    end
-  endgenerate
-
+  // Classes round-robin after the class issued last, oldest first within a
+  // class, by the age matrix: bit j of row i is set when entry j was
+  // allocated before entry i
   always @* begin
-    for (c = 0; c < HN_CLASSES; c = c + 1) begin
-      cls_req[c] = 1'b0;
-      for (i = 0; i < N; i = i + 1) begin
-        if (issue_req[i] && cls_reg[i] == c[HN_CLS_W-1:0]) cls_req[c] = 1'b1;
-      end
-    end
-    cls_any_idx   = {HN_CLS_W{1'b0}};
-    cls_upper_idx = {HN_CLS_W{1'b0}};
-    for (c = HN_CLASSES - 1; c >= 0; c = c - 1) begin
-      if (cls_req[c]) cls_any_idx = c[HN_CLS_W-1:0];
-      if (cls_req[c] && cls_upper_reg[c]) cls_upper_idx = c[HN_CLS_W-1:0];
-    end
-    cls_pick_idx = (|(cls_req & cls_upper_reg)) ? cls_upper_idx : cls_any_idx;
     for (i = 0; i < N; i = i + 1) begin
-      cls_cand[i] = issue_req[i] && cls_reg[i] == cls_pick_idx;
-    end
-    for (i = 0; i < N; i = i + 1) begin
-      age_win[i] = cls_cand[i] && !(|(cls_cand & older_flat[i*N+:N]));
-    end
-    if (iss_hold_reg) begin
-      for (i = 0; i < N; i = i + 1) begin
-        iss_sel[i] = iss_hold_idx_reg == i[HN_TRK_W-1:0];
-      end
-    end else begin
-      iss_sel = age_win;
-    end
-    iss_sel_idx = encode(iss_sel);
-  end
-
-  // The class after the issued one goes first next time
-  always @* begin
-    cls_upper_next = cls_upper_reg;
-    if (iss_fire) begin
-      for (c = 0; c < HN_CLASSES; c = c + 1) begin
-        cls_upper_next[c] = c > iss_cls;
-      end
+      entry_cls[i*HN_CLS_W+:HN_CLS_W] = cls_reg[i];
     end
   end
 
-  assign iss_valid = iss_hold_reg || (|issue_req);
+  atc_hn_issue u_issue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .alloc_oh  (alloc_oh),
+      .entry_cls (entry_cls),
+      .issue_req (issue_req),
+      .iss_ready (iss_ready),
+      .iss_valid (iss_valid),
+      .iss_sel   (iss_sel),
+      .iss_idx   (iss_sel_idx),
+      .older_flat(older_flat)
+  );
+
   assign iss_idx = iss_sel_idx;
   assign iss_op = op_reg[iss_sel_idx];
   assign iss_src = src_reg[iss_sel_idx];
@@ -629,6 +632,7 @@ module atc_hn_tracker #(
       park_reg         <= {N{1'b0}};
       active_reg       <= {N{1'b0}};
       woken_reg        <= {N{1'b0}};
+      woken_res_reg    <= {N{1'b0}};
       snp_pend_reg     <= {N{1'b0}};
       snp_dirty_reg    <= {N{1'b0}};
       rd_need_reg      <= {N{1'b0}};
@@ -643,9 +647,6 @@ module atc_hn_tracker #(
       alloc_ready_reg  <= 1'b1;
       alloc_idx_reg    <= {HN_TRK_W{1'b0}};
       free_count_reg   <= ALL_FREE;
-      iss_hold_reg     <= 1'b0;
-      iss_hold_idx_reg <= {HN_TRK_W{1'b0}};
-      cls_upper_reg    <= {HN_CLASSES{1'b1}};
       pick_hold_reg    <= {CHANNELS{1'b0}};
       for (c = 0; c < CHANNELS; c = c + 1) begin
         pick_upper_reg[c] <= {N{1'b1}};
@@ -669,6 +670,7 @@ module atc_hn_tracker #(
       park_reg         <= park_next;
       active_reg       <= active_next;
       woken_reg        <= woken_next;
+      woken_res_reg    <= woken_res_next;
       snp_pend_reg     <= snp_pend_next;
       snp_dirty_reg    <= snp_dirty_next;
       rd_need_reg      <= rd_need_next;
@@ -683,9 +685,6 @@ module atc_hn_tracker #(
       alloc_ready_reg  <= alloc_ready_next;
       alloc_idx_reg    <= alloc_idx_next;
       free_count_reg   <= free_count_next;
-      iss_hold_reg     <= iss_valid && !iss_ready;
-      iss_hold_idx_reg <= iss_sel_idx;
-      cls_upper_reg    <= cls_upper_next;
       pick_hold_reg    <= pick_valid & ~pick_take;
       for (c = 0; c < CHANNELS; c = c + 1) begin
         pick_upper_reg[c] <= pick_upper_next[c];
@@ -726,11 +725,6 @@ module atc_hn_tracker #(
   // Retire event for the tracker quota
   assign ret_valid = retire_valid;
   assign ret_idx = retire_idx;
-
-  // Reservations, not built yet
-  assign resv_valid = 1'b0;
-  assign resv_idx = 6'd0;
-  assign resv_set = {SET_W{1'b0}};
 
 
 endmodule

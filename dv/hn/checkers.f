@@ -8,4 +8,5 @@ dv/hn/checkers/atc_hn_memif_chk.sv
 dv/hn/checkers/atc_hn_cmp_chk.sv
 dv/hn/checkers/atc_hn_dbuf_chk.sv
 dv/hn/checkers/atc_hn_regs_chk.sv
+dv/hn/checkers/atc_hn_resv_chk.sv
 dv/hn/checkers/atc_hn_ports_chk.sv

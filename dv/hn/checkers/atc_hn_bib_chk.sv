@@ -204,6 +204,16 @@ module atc_hn_bib_chk #(
   a_may_take :
   assert property (@(posedge clk) disable iff (!rst_n) quota_settled |-> may_take == may_take_ref);
 
+  // Without an allocation or a quota change a class that may take an entry
+  // still may in the next cycle: frees only add room. The reservation holder
+  // relies on it, because no other lookup allocates while it holds.
+  for (genvar c = 0; c < 16; c++) begin : g_class
+    a_may_take_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        may_take[c] && !alloc_valid && quota_settled && cfg_bib_reserve == res_q &&
+        cfg_bib_max == max_q |=> may_take[c]);
+  end
+
   // Whatever the quota, a class takes only a free entry
   a_may_take_free :
   assert property (@(posedge clk) disable iff (!rst_n) |may_take |-> !full);

@@ -29,6 +29,9 @@ module atc_hn_pipe_chk #(
     input logic                     ecc_corr_valid,
     input logic                     err_valid,
     input logic [             15:0] bib_may_take,
+    input logic                     resv_valid,
+    input logic [              5:0] resv_idx,
+    input logic [        SET_W-1:0] resv_set,
     input logic                     inj_single,
     input logic                     inj_double,
     input logic [              3:0] inj_way,
@@ -213,19 +216,43 @@ module atc_hn_pipe_chk #(
       busy_ways
   ));
 
+  // A set park is an allocation that found every way valid and busy, or a
+  // lookup of the reservation holder's set by another entry
+  logic resv_other;
+
+  assign resv_other = resv_valid && resv_idx != s3_idx;
+
   a_park_set_all_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_valid && s3_out == OUT_PARK_SET |-> dec_alloc && (&valid_c) && (&busy_c));
+      s3_valid && s3_out == OUT_PARK_SET |->
+      (dec_alloc && (&valid_c) && (&busy_c)) || (resv_other && resv_set == s3_set));
 
   a_bib_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       bib_alloc_valid |-> !bib_full && bib_may_take[s3_cls_reg] && s3_valid);
 
-  // A full park is an eviction that the BIB or the class quota refused
+  // A full park is an eviction that the BIB or the class quota refused, or
+  // one by another entry than the reservation holder
   a_park_full_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_valid && s3_out == OUT_PARK_FULL |-> dec_alloc && evict &&
-                                            (bib_full || !bib_may_take[s3_cls_reg]));
+                                            (bib_full || !bib_may_take[s3_cls_reg] || resv_other));
+
+  // While the reservation is held, no other lookup takes a BIB entry or
+  // touches the holder's set; the holder's lookups follow the ordinary rules
+  a_resv_no_other_bib :
+  assert property (@(posedge clk) disable iff (!rst_n) resv_other && s3_valid |-> !bib_alloc_valid);
+
+  a_resv_set_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resv_other && s3_valid && resv_set == s3_set |->
+      s3_out == OUT_PARK_SET || s3_out == OUT_PARK_BIB);
+
+  a_resv_holder_takes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && resv_valid && resv_idx == s3_idx && dec_alloc && evict && !bib_full &&
+      bib_may_take[s3_cls_reg] && s3_out != OUT_PARK_BIB && s3_out != OUT_PARK_SET |->
+      bib_alloc_valid);
 
   // BIB lines park, the victim of the last cycle included
   a_last_victim_parks :

@@ -1,8 +1,10 @@
-// Assertions on the home node tracker: handshakes, lookups, line queues and retire
+// Assertions on the home node tracker: handshakes, lookups, line queues,
+// retire, and the reservation of the bounded waits
 
 module atc_hn_tracker_chk #(
     // A lookup returns from S3 within this many cycles of its issue
-    parameter int LOOKUP_BOUND = 256
+    parameter int LOOKUP_BOUND = 256,
+    parameter int SET_W = 10
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -52,6 +54,10 @@ module atc_hn_tracker_chk #(
     input logic [ 5:0] ack_idx,
     input logic        idle,
     input logic        err_valid,
+    input logic        bib_free_valid,
+    input logic        resv_valid,
+    input logic [ 5:0] resv_idx,
+    input logic [SET_W-1:0] resv_set,
     // Internal
     input logic [63:0] valid_reg,
     input logic [63:0] err_reg,
@@ -67,7 +73,12 @@ module atc_hn_tracker_chk #(
     input logic [63:0] retire_req,
     input logic [63:0] retire_oh,
     input logic        retire_valid,
-    input logic [ 5:0] retire_idx
+    input logic [ 5:0] retire_idx,
+    input logic [15:0] plan_reg      [64],
+    input logic [ 1:0] why_reg       [64],
+    input logic [63:0] res_waiting,
+    input logic [63:0] res_holder,
+    input logic        res_release
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -358,9 +369,160 @@ module atc_hn_tracker_chk #(
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {alloc_ready, iss_valid, ar_valid, aw_valid, cmp_valid, idle, err_valid, free_count}
+      {alloc_ready, iss_valid, ar_valid, aw_valid, cmp_valid, idle, err_valid, free_count,
+       resv_valid}
   ));
+
+  // ---------------------------------------------------------------------
+  // Reservation of the bounded waits
+
+  // Own record of the waits: from a lookup that parks for a way or a BIB
+  // entry until one that ends active or parked on the line's BIB entry
+  logic [N-1:0] waits;
+  logic         holder_rel;
+  logic [   5:0] h;
+  logic [N-1:0] h_oh;
+
+  assign h = resv_idx;
+  assign h_oh = resv_valid ? (64'd1 << resv_idx) : '0;
+  assign holder_rel = resv_valid && s3_valid && s3_idx == h &&
+      (s3_out == OUT_ACTIVE || s3_out == OUT_PARK_BIB);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waits <= '0;
+    end else if (s3_valid) begin
+      if (s3_out == OUT_PARK_SET || s3_out == OUT_PARK_FULL) waits[s3_idx] <= 1'b1;
+      else waits[s3_idx] <= 1'b0;
+    end
+  end
+
+  // Ways of the holder's set held by active entries
+  logic [15:0] h_ways_held;
+
+  always_comb begin
+    h_ways_held = '0;
+    for (int i = 0; i < N; i++) begin
+      if (active_reg[i] && plan_reg[i][PLAN_WAY_VALID] && laddr_reg[i][SET_W-1:0] == resv_set) begin
+        h_ways_held[plan_reg[i][PLAN_WAY+:4]] = 1'b1;
+      end
+    end
+  end
+
+  // Oldest first: no waiting entry is older than the holder when it takes
+  // the reservation. One that starts to wait later waits for this holder.
+  logic older_waits;
+
+  always_comb begin
+    older_waits = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      if (waits[i] && i[5:0] != h && stamp[i] < stamp[h]) older_waits = 1'b1;
+    end
+  end
+
+  a_waits_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) res_waiting == waits);
+
+  a_waits_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (waits & ~(valid_reg & ~err_reg & head_reg & ~active_reg)) == '0);
+
+  a_one_holder :
+  assert property (@(posedge clk) disable iff (!rst_n) res_holder == h_oh);
+
+  a_holder_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) resv_valid |-> waits[h]);
+
+  a_holder_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resv_valid && !$past(resv_valid) |-> !older_waits);
+
+  // Given in the cycle after one in which none holds it and entries wait,
+  // kept until a lookup of the holder ends its wait, and free for exactly
+  // one cycle after that release when entries wait
+  a_given :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !$past(resv_valid) |-> resv_valid == (waits != '0));
+
+  a_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resv_valid && !holder_rel |=> resv_valid && resv_idx == $past(resv_idx));
+
+  a_released :
+  assert property (@(posedge clk) disable iff (!rst_n) holder_rel |-> res_release ##1 !resv_valid);
+
+  a_release_only :
+  assert property (@(posedge clk) disable iff (!rst_n) res_release |-> holder_rel);
+
+  // Wake-ups. The new holder is looked up at once, the release wakes every
+  // waiting entry, and while the reservation is held no other waiting entry
+  // is woken.
+  a_holder_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resv_valid && !$past(resv_valid) |-> !park_reg[h]);
+
+  a_release_wakes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      holder_rel |=> ($past(park_reg & waits) & park_reg) == '0);
+
+  a_held_no_wake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resv_valid && !holder_rel |=> ($past(park_reg & waits & ~h_oh) & ~park_reg) == '0);
+
+  // No waiting entry is left without a wake-up: parked for a resource while
+  // no entry holds the reservation lasts one cycle, because it is then given
+  a_no_stranded_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !resv_valid && (park_reg & waits) != '0 |=> resv_valid);
+
+  // Bounds. The holder is parked for a way only while every way of its set is
+  // held, and a BIB free while it holds leaves it not parked for the BIB.
+  a_holder_parked_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resv_valid && park_reg[h] && why_reg[h] == OUT_PARK_SET |-> &h_ways_held);
+
+  a_holder_bib_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resv_valid && bib_free_valid |=> !(resv_valid && resv_idx == $past(resv_idx)) ||
+                                        !(park_reg[h] && why_reg[h] == OUT_PARK_FULL));
+
+  // The holder allocates at most two of its own lookups after a way of its
+  // set is freed while it holds the reservation (a retire of an entry that
+  // held a way there): the lookup in flight may still find the set busy and
+  // is repeated, and no lookup issued after the free finds it busy, because
+  // no other lookup may touch the set.
+  logic       way_free_seen;
+  logic [1:0] way_results;
+  logic       look_after_way;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !resv_valid || holder_rel) begin
+      way_free_seen <= 1'b0;
+      way_results <= '0;
+      look_after_way <= 1'b0;
+    end else begin
+      if (!(&h_ways_held)) way_free_seen <= 1'b1;
+      if (iss_fire && iss_idx == h) look_after_way <= way_free_seen || !(&h_ways_held);
+      if (s3_valid && s3_idx == h && way_free_seen && way_results != 2'd3) begin
+        way_results <= way_results + 2'd1;
+      end
+    end
+  end
+
+  a_way_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && resv_valid && s3_idx == h && way_free_seen && way_results >= 2'd1 |->
+      s3_out != OUT_PARK_SET);
+
+  a_way_first_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && resv_valid && s3_idx == h && look_after_way |-> s3_out != OUT_PARK_SET);
+
+  // The set of the holder only frees up while it holds
+  a_way_monotone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resv_valid && !holder_rel && !(&h_ways_held) |=> !resv_valid || (&h_ways_held) == 1'b0);
 
 endmodule
 
-bind atc_hn_tracker atc_hn_tracker_chk u_chk (.*);
+bind atc_hn_tracker atc_hn_tracker_chk #(.SET_W(SET_W)) u_chk (.*);

@@ -54,10 +54,8 @@ module tb_hn_pipe #(
   logic [      4:0] bib_free_count;
   logic [     79:0] cfg_bib_reserve;
   logic [     79:0] cfg_bib_max;
-  logic             resv_bib_valid;
-  logic [      5:0] resv_bib_idx;
-  logic             resv_set_valid;
-  logic [      5:0] resv_set_idx;
+  logic             resv_valid;
+  logic [      5:0] resv_idx;
   logic [SET_W-1:0] resv_set;
   logic             inj_single;
   logic             inj_double;
@@ -105,10 +103,8 @@ module tb_hn_pipe #(
       .err_rec        (err_rec),
       .bib_may_take   (bib_may_take),
       .bib_free_count (bib_free_count),
-      .resv_bib_valid (resv_bib_valid),
-      .resv_bib_idx   (resv_bib_idx),
-      .resv_set_valid (resv_set_valid),
-      .resv_set_idx   (resv_set_idx),
+      .resv_valid     (resv_valid),
+      .resv_idx       (resv_idx),
       .resv_set       (resv_set),
       .inj_single     (inj_single),
       .inj_double     (inj_double),
@@ -269,6 +265,10 @@ module tb_hn_pipe #(
   int n_hit = 0;
   int n_bib_write = 0;
   int n_quota_park = 0;
+  int n_resv_set_park = 0;
+  int n_resv_full_park = 0;
+  int n_holder_evict = 0;
+  int resv_pct = 0;
   int n_quota_checked = 0;
 
   // BIB quota of the current phase, stable for this many cycles
@@ -352,6 +352,7 @@ module tb_hn_pipe #(
     bit [38:0] victim_line = 0;
     bit [3:0] alloc_idx = bib_alloc_idx;
     bit row_changed = 0;
+    bit resv_other;
     bit ecc_here = ecc_pend[set];
     bit exp_inj;
 
@@ -372,10 +373,16 @@ module tb_hn_pipe #(
     p = hit ? f_pres[set][hw] : 16'(0);
     held_unique = hit && f_unique[set][hw];
 
-    // Outcome
+    // Outcome. While another lookup's entry holds the reservation, a lookup
+    // of its set waits whatever it needs, and so does one that needs a BIB
+    // entry.
+    resv_other = resv_valid && resv_idx != l.idx;
     out = OUT_ACTIVE;
     if (in_bib) begin
       out = OUT_PARK_BIB;
+    end else if (resv_other && resv_set == SET_W'(set)) begin
+      out = OUT_PARK_SET;
+      n_resv_set_park++;
     end else if (!hit && l.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
       alloc = 1;
       free_ways = 0;
@@ -389,11 +396,14 @@ module tb_hn_pipe #(
       if (victim < 0 && eligible != 0) victim = lowest(eligible);
       if (victim < 0 && free_ways != 0) victim = lowest(free_ways);
       if (victim < 0) out = OUT_PARK_SET;
-      else if (f_valid[set][victim] && (bib_full || !bib_may_take[l.cls])) begin
+      else if (f_valid[set][victim] && (bib_full || !bib_may_take[l.cls] || resv_other)) begin
         out = OUT_PARK_FULL;
-        if (!bib_full) n_quota_park++;
+        if (!bib_full && !bib_may_take[l.cls]) n_quota_park++;
+        if (!bib_full && bib_may_take[l.cls]) n_resv_full_park++;
+      end else begin
+        evict = f_valid[set][victim];
+        if (evict && resv_valid && !resv_other) n_holder_evict++;
       end
-      else evict = f_valid[set][victim];
     end
 
     // Snoop and filter entry of an active lookup
@@ -832,6 +842,7 @@ module tb_hn_pipe #(
     quota_stable <= quota_stable + 1;
     if (!rst_n) begin
       model_clear();
+      resv_valid <= 1'b0;
       inj_single <= 1'b0;
       inj_double <= 1'b0;
       snp_done_valid <= 1'b0;
@@ -875,6 +886,33 @@ module tb_hn_pipe #(
       end
 
       bib_events();
+
+      // Reservation as the tracker would hold it: an entry of a lookup in
+      // flight, with its line's set, held for a while. The pipeline only
+      // compares the index and the set, so any holder will do.
+      if (resv_valid && $urandom_range(0, 99) < 4) begin
+        resv_valid <= 1'b0;
+      end else if (!resv_valid && $urandom_range(0, 99) < resv_pct) begin
+        lookup_t cand[$];
+        // Mostly a caching read, which may allocate and evict
+        if (st1.valid && st1.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE}) cand.push_back(st1);
+        if (st2.valid && st2.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE}) cand.push_back(st2);
+        if (cand.size() == 0 || $urandom_range(0, 3) == 0) begin
+          if (st1.valid) cand.push_back(st1);
+          if (st2.valid) cand.push_back(st2);
+          if (st3.valid) cand.push_back(st3);
+        end
+        if (cand.size() != 0) begin
+          lookup_t pick = cand[$urandom_range(0, cand.size() - 1)];
+          resv_valid <= 1'b1;
+          resv_idx <= pick.idx;
+          resv_set <= pick.laddr[SET_W-1:0];
+        end else begin
+          resv_valid <= 1'b1;
+          resv_idx <= 6'($urandom);
+          resv_set <= SET_W'($urandom);
+        end
+      end
 
       // FILTER_INJECT as the registers keep it: cleared by its use, armed
       // again at random
@@ -1084,10 +1122,8 @@ module tb_hn_pipe #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     iss_valid = 1'b0;
-    resv_bib_valid = 1'b0;
-    resv_bib_idx = '0;
-    resv_set_valid = 1'b0;
-    resv_set_idx = '0;
+    resv_valid = 1'b0;
+    resv_idx = '0;
     resv_set = '0;
     inj_single = 1'b0;
     inj_double = 1'b0;
@@ -1154,6 +1190,18 @@ module tb_hn_pipe #(
     end
     set_quota(0);
 
+    // A reservation held now and then, over a few sets, with a busy BIB
+    resv_pct = 10;
+    hot_sets = SETS;
+    active_hold = 8;
+    bib_hold = 40;
+    run(3000);
+    hot_sets = 1;
+    run(1500);
+    resv_pct = 0;
+    @(posedge clk);
+    #1 resv_valid = 1'b0;
+
     // Several sets, mid-traffic reset
     hot_sets = SETS;
     active_hold = 10;
@@ -1167,9 +1215,10 @@ module tb_hn_pipe #(
         n_park_full == 0 || n_evict == 0 || n_hit == 0 || n_bib_write == 0 || n_ecc != 40 ||
         n_quota_park == 0 || n_quota_checked == 0 || n_inj_used == 0 || n_inj_double == 0 ||
         n_inj_used == n_inj_double || n_inj_dist[0] == 0 || n_inj_dist[1] == 0 ||
-        n_inj_dist[2] == 0 || n_ev == 0) begin
+        n_inj_dist[2] == 0 || n_ev == 0 || n_resv_set_park == 0 || n_resv_full_park == 0 ||
+        n_holder_evict == 0) begin
       fail($sformatf(
-           "case not reached: same set %0d, victim park %0d, BIB park %0d, set park %0d, full park %0d, evict %0d, hit %0d, BIB write %0d, quota park %0d, injections %0d (%0d double) seen %0d/%0d/%0d cycles after",
+           "case not reached: same set %0d, victim park %0d, BIB park %0d, set park %0d, full park %0d, evict %0d, hit %0d, BIB write %0d, quota park %0d, injections %0d (%0d double) seen %0d/%0d/%0d cycles after, reservation parks %0d/%0d, holder evictions %0d",
            n_same_set,
            n_victim_park,
            n_bib_park,
@@ -1183,15 +1232,18 @@ module tb_hn_pipe #(
            n_inj_double,
            n_inj_dist[0],
            n_inj_dist[1],
-           n_inj_dist[2]
+           n_inj_dist[2],
+           n_resv_set_park,
+           n_resv_full_park,
+           n_holder_evict
            ));
     end
     if (errors != 0 || lookups == 0) $fatal(1, "FAIL: %0d errors, seed %0d", errors, seed);
     $display(
-        "PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks (%0d by the quota), %0d BIB writes, %0d planted ECC errors, %0d injected (%0d double) and seen 1/2/more cycles after %0d/%0d/%0d",
+        "PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks (%0d by the quota), %0d BIB writes, %0d planted ECC errors, %0d injected (%0d double) and seen 1/2/more cycles after %0d/%0d/%0d, reservation set/BIB parks %0d/%0d, holder evictions %0d",
         seed, lookups, n_same_set, n_victim_park, n_evict, n_park_set, n_park_full, n_quota_park,
         n_bib_write, n_ecc, n_inj_used, n_inj_double, n_inj_dist[0], n_inj_dist[1],
-        n_inj_dist[2]);
+        n_inj_dist[2], n_resv_set_park, n_resv_full_park, n_holder_evict);
     $finish;
   end
 

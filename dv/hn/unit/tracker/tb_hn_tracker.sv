@@ -1,5 +1,5 @@
-// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=2 --top-module tb_hn_tracker -Mdir build/hn_tracker -o Vtb_hn_tracker rtl/atc_hn_tracker.v dv/hn/checkers/atc_hn_tracker_chk.sv dv/hn/unit/tracker/tb_hn_tracker.sv && build/hn_tracker/Vtb_hn_tracker +seed=1 +verilator+rand+reset+2
-// Tests: random queue park full errors directed
+// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=2 --top-module tb_hn_tracker -Mdir build/hn_tracker -o Vtb_hn_tracker rtl/atc_hn_issue.v rtl/atc_hn_resv.v rtl/atc_hn_tracker.v dv/hn/checkers/atc_hn_tracker_chk.sv dv/hn/unit/tracker/tb_hn_tracker.sv && build/hn_tracker/Vtb_hn_tracker +seed=1 +verilator+rand+reset+2
+// Tests: random queue park full errors directed resv resv_bib
 
 module tb_hn_tracker #(
     parameter SET_W = 2
@@ -84,6 +84,11 @@ module tb_hn_tracker #(
   logic                    idle;
   logic                    err_valid;
   logic [HN_ERR_REC_W-1:0] err_rec;
+  logic                    ret_valid;
+  logic [    HN_TRK_W-1:0] ret_idx;
+  logic                    resv_valid;
+  logic [    HN_TRK_W-1:0] resv_idx;
+  logic [       SET_W-1:0] resv_set;
 
   atc_hn_tracker #(
       .SET_W(SET_W)
@@ -150,7 +155,12 @@ module tb_hn_tracker #(
       .ack_idx       (ack_idx),
       .idle          (idle),
       .err_valid     (err_valid),
-      .err_rec       (err_rec)
+      .err_rec       (err_rec),
+      .ret_valid     (ret_valid),
+      .ret_idx       (ret_idx),
+      .resv_valid    (resv_valid),
+      .resv_idx      (resv_idx),
+      .resv_set      (resv_set)
   );
 
   // ---------------------------------------------------------------------
@@ -182,6 +192,11 @@ module tb_hn_tracker #(
   int cmp_delay = 6;
   int p_cmp_quick = 30;
   int extra_lookup = 2;
+  // Reservation tests: lines of one set, plans that take the lowest free
+  // way, and lookups that need a BIB entry
+  bit one_set = 0;
+  bit fill_ways = 0;
+  int p_need_bib = 0;
   int errors = 0;
 
   task automatic fail(string what);
@@ -207,7 +222,13 @@ module tb_hn_tracker #(
   longint m_stamp[N];
   int m_state[N];
   bit m_woken[N];
+  bit m_woken_res[N];
   int m_why[N];
+  // Reservation: entries that wait for a way or a BIB entry, and the holder
+  bit m_wres[N];
+  bit m_hold;
+  int m_holder;
+  bit m_holder_bib_freed;
   int m_bib[N];
   bit [HN_PLAN_W-1:0] m_plan[N];
   bit m_snp_pend[N];
@@ -262,6 +283,18 @@ module tb_hn_tracker #(
   int cov_cmp_b2b;
   int cov_full;
   int issue_order_bad;
+  int cov_assign;
+  int cov_release;
+  int cov_assign_parked;
+  int cov_assign_flight;
+  int cov_release_wakes;
+  int cov_held_parks;
+  int cov_holder_set_park;
+  int cov_holder_full_park;
+  int cov_holder_way_after_park;
+  int cov_holder_bib_after_park;
+  bit holder_parked_set;
+  bit holder_parked_full;
 
   // Issue order of every line, checked against allocation order
   longint line_last_issued_stamp[bit [HN_LADDR_W-1:0]];
@@ -333,7 +366,7 @@ module tb_hn_tracker #(
   // Line k of a test sits in one of four sets (two at SET_W 1), so that
   // lines meet in a set at every set count
   function automatic bit [HN_LADDR_W-1:0] line_addr(int k);
-    int set_bits = SET_W < 2 ? SET_W : 2;
+    int set_bits = (SET_W < 2 || one_set) ? (one_set ? 0 : SET_W) : 2;
     bit [HN_LADDR_W-1:0] laddr;
     laddr = HN_LADDR_W'(k >> set_bits) << SET_W;
     laddr = laddr | HN_LADDR_W'(k & ((1 << set_bits) - 1));
@@ -420,32 +453,60 @@ module tb_hn_tracker #(
     return list[$urandom_range(list.size()-1)];
   endfunction
 
-  // S3 result of a lookup
+  // Lowest way of a set that no active entry holds
+  function automatic int lowest_free_way(bit [HN_WAYS-1:0] busy);
+    for (int w = 0; w < HN_WAYS; w++) if (!busy[w]) return w;
+    return -1;
+  endfunction
+
+  // S3 result of a lookup. The pipeline's reservation rules hold: while an
+  // entry holds the reservation, every other lookup of its set waits, and
+  // the holder's lookups park for a way only while every way of its set is
+  // held, and for the BIB only until a BIB entry is freed.
   function automatic result_t lookup_result(int i);
     result_t r;
     int roll;
     int b;
+    bit [SET_W-1:0] set = m_laddr[i][SET_W-1:0];
+    bit [HN_WAYS-1:0] busy = expected_busy(set);
+    bit holder = m_hold && m_holder == i;
+    bit other = m_hold && m_holder != i;
     if (script.exists(m_laddr[i]) && script[m_laddr[i]].size() != 0) begin
       return script[m_laddr[i]].pop_front();
     end
     r.out = OUT_ACTIVE;
     r.bib = 0;
     r.plan = random_plan();
-    roll = $urandom_range(99);
     b = busy_bib();
+    if (fill_ways && lowest_free_way(busy) >= 0) begin
+      r.plan[PLAN_WAY_VALID] = 1;
+      r.plan[PLAN_WAY+:4] = lowest_free_way(busy);
+    end
+    if (other && m_laddr[m_holder][SET_W-1:0] == set) begin
+      if (b >= 0 && chance(10)) begin
+        r.out = OUT_PARK_BIB;
+        r.bib = b;
+      end else begin
+        r.out = OUT_PARK_SET;
+      end
+      return r;
+    end
+    roll = $urandom_range(99);
     if (roll < p_park_bib) begin
-      if (b >= 0) begin
+      if (b >= 0 && !holder) begin
         r.out = OUT_PARK_BIB;
         r.bib = b;
       end
     end else if (roll < p_park_bib + p_park_set) begin
-      if (set_has_holder(m_laddr[i][SET_W-1:0])) r.out = OUT_PARK_SET;
+      if (holder ? busy == '1 : set_has_holder(set)) r.out = OUT_PARK_SET;
     end else if (roll < p_park_bib + p_park_set + p_park_full) begin
-      if (b >= 0) begin
+      if (b >= 0 && !(holder && m_holder_bib_freed)) begin
         r.out = OUT_PARK_FULL;
         r.bib = $urandom_range(HN_BIB - 1);
       end
     end
+    if (r.out == OUT_ACTIVE && fill_ways && busy == '1) r.out = OUT_PARK_SET;
+    if (r.out == OUT_ACTIVE && other && chance(p_need_bib)) r.out = OUT_PARK_FULL;
     return r;
   endfunction
 
@@ -581,6 +642,11 @@ module tb_hn_tracker #(
     bit parked_at_start[N];
     bit [SET_W-1:0] retire_set;
     bit retire_way;
+    bit res_release;
+    int res_assign;
+    bit wres_next[N];
+    bit res_ok[N];
+    bit res_ev[N];
 
     // Allocation side
     if (alloc_ready !== (free_entries() != 0)) fail("alloc_ready");
@@ -590,6 +656,14 @@ module tb_hn_tracker #(
       fail($sformatf("free_count %0d, expected %0d", free_count, free_entries()));
     if (idle !== (free_entries() == N)) fail("idle");
     if (free_entries() == 0) cov_full++;
+
+    // Reservation
+    if (resv_valid !== m_hold) begin
+      fail($sformatf("resv_valid %0b, expected %0b", resv_valid, m_hold));
+    end else if (m_hold && (resv_idx !== m_holder ||
+                            resv_set !== m_laddr[m_holder][SET_W-1:0])) begin
+      fail($sformatf("reservation held by %0d, expected %0d", resv_idx, m_holder));
+    end
 
     // Issue
     if (held_iss) expect_iss = held_iss_idx;
@@ -689,6 +763,37 @@ module tb_hn_tracker #(
 
     for (int i = 0; i < N; i++) parked_at_start[i] = m_valid[i] && m_state[i] == M_PARK;
 
+    // Reservation: released by a result of the holder that ends its wait,
+    // given while none holds it to the oldest entry that waits after this
+    // cycle's result. While it is held, retires and BIB frees wake only the
+    // holder; the release wakes every waiting entry, and the new holder is
+    // woken at once.
+    res_release = m_hold && s3_valid && s3_idx == m_holder &&
+        (s3_out == OUT_ACTIVE || s3_out == OUT_PARK_BIB);
+    wres_next = m_wres;
+    if (s3_valid) wres_next[s3_idx] = s3_out == OUT_PARK_SET || s3_out == OUT_PARK_FULL;
+    res_assign = -1;
+    if (!m_hold) begin
+      for (int i = 0; i < N; i++) begin
+        if (wres_next[i] && (res_assign < 0 || m_stamp[i] < m_stamp[res_assign])) res_assign = i;
+      end
+    end
+    for (int i = 0; i < N; i++) begin
+      res_ok[i] = !m_hold || m_holder == i;
+      res_ev[i] = (wake_event && res_ok[i]) || res_release || res_assign == i;
+    end
+    if (res_release) begin
+      cov_release++;
+      if (s3_out == OUT_ACTIVE && holder_parked_set) cov_holder_way_after_park++;
+      if (s3_out == OUT_ACTIVE && holder_parked_full) cov_holder_bib_after_park++;
+      for (int i = 0; i < N; i++) if (parked_at_start[i] && m_wres[i]) cov_release_wakes++;
+    end
+    if (res_assign >= 0) begin
+      cov_assign++;
+      if (parked_at_start[res_assign]) cov_assign_parked++;
+      if (m_state[res_assign] == M_FLIGHT) cov_assign_flight++;
+    end
+
     // CompAck, against the state at the start of the cycle
     err_due = 0;
     if (ack_valid) begin
@@ -741,9 +846,10 @@ module tb_hn_tracker #(
         bit wake = 0;
         case (m_why[i])
           OUT_PARK_BIB: wake = bib_free_valid && bib_free_idx == m_bib[i];
-          OUT_PARK_SET: wake = retire_way && retire_set == m_laddr[i][SET_W-1:0];
-          default: wake = bib_free_valid;
+          OUT_PARK_SET: wake = retire_way && retire_set == m_laddr[i][SET_W-1:0] && res_ok[i];
+          default: wake = bib_free_valid && res_ok[i];
         endcase
+        if ((res_release && m_wres[i]) || res_assign == i) wake = 1;
         if (wake) begin
           m_state[i] = M_WAIT;
           cov_wake[m_why[i]]++;
@@ -754,6 +860,7 @@ module tb_hn_tracker #(
     // In-flight lookups see wake events
     for (int i = 0; i < N; i++) begin
       if (m_valid[i] && m_state[i] == M_FLIGHT && wake_event) m_woken[i] = 1;
+      if (m_valid[i] && m_state[i] == M_FLIGHT && res_ev[i]) m_woken_res[i] = 1;
     end
 
     // S3 result
@@ -784,7 +891,18 @@ module tb_hn_tracker #(
         end
       end else begin
         cov_park[s3_out]++;
-        if (m_woken[i] || wake_event) begin
+        if (m_hold && m_holder != i && (s3_out == OUT_PARK_SET || s3_out == OUT_PARK_FULL)) begin
+          cov_held_parks++;
+        end
+        if (m_hold && m_holder == i && s3_out == OUT_PARK_SET) begin
+          cov_holder_set_park++;
+          holder_parked_set = 1;
+        end
+        if (m_hold && m_holder == i && s3_out == OUT_PARK_FULL) begin
+          cov_holder_full_park++;
+          holder_parked_full = 1;
+        end
+        if (s3_out == OUT_PARK_BIB ? (m_woken[i] || wake_event) : (m_woken_res[i] || res_ev[i])) begin
           m_state[i] = M_WAIT;
           if (wake_event) cov_requeue_s3++;
           else if (m_woken[i]) cov_requeue_flight++;
@@ -795,6 +913,7 @@ module tb_hn_tracker #(
         end
       end
       m_woken[i] = 0;
+      m_woken_res[i] = 0;
     end
 
     // Issue
@@ -802,6 +921,7 @@ module tb_hn_tracker #(
       int i = iss_idx;
       m_state[i] = M_FLIGHT;
       m_woken[i] = wake_event;
+      m_woken_res[i] = res_ev[i];
       if (wake_event) cov_requeue_issue++;
       m_last_cls = m_cls[i];
       cov_issue++;
@@ -899,6 +1019,9 @@ module tb_hn_tracker #(
       m_stamp[i] = m_alloc_count++;
       m_state[i] = M_WAIT;
       m_woken[i] = 0;
+      m_woken_res[i] = 0;
+      m_wres[i] = 0;
+      wres_next[i] = 0;
       m_plan[i] = '0;
       m_snp_pend[i] = 0;
       m_dirty[i] = 0;
@@ -925,6 +1048,19 @@ module tb_hn_tracker #(
 
     // BIB entries that were freed
     if (bib_free_valid) bib_busy[bib_free_idx] = 0;
+
+    // Reservation state for the next cycle
+    if (m_hold && !res_release && bib_free_valid) m_holder_bib_freed = 1;
+    m_wres = wres_next;
+    if (m_hold) begin
+      if (res_release) m_hold = 0;
+    end else if (res_assign >= 0) begin
+      m_hold = 1;
+      m_holder = res_assign;
+      m_holder_bib_freed = 0;
+      holder_parked_set = 0;
+      holder_parked_full = 0;
+    end
   endtask
 
   // ---------------------------------------------------------------------
@@ -1008,6 +1144,33 @@ module tb_hn_tracker #(
         p_wr_err = 20;
         p_bad_ack = 5;
       end
+      // Lines of one set whose active entries take the lowest free way, so
+      // the set fills and the holder waits for a way; lookups of other
+      // entries also need BIB entries
+      "resv": begin
+        one_set = 1;
+        fill_ways = 1;
+        lines = 48;
+        p_alloc = 50;
+        p_park_bib = 3;
+        p_park_set = 0;
+        p_park_full = 5;
+        p_need_bib = 20;
+        p_bib_free = 5;
+        max_delay = 60;
+        cmp_delay = 30;
+        p_cmp_ready = 30;
+      end
+      // Many waits for the BIB, and few frees
+      "resv_bib": begin
+        lines = 24;
+        p_park_bib = 5;
+        p_park_set = 5;
+        p_park_full = 30;
+        p_need_bib = 40;
+        p_bib_free = 3;
+        p_bib_busy = 30;
+      end
       "directed": begin
         directed = 1;
         extra_lookup = 0;
@@ -1083,6 +1246,11 @@ module tb_hn_tracker #(
              cov_reuse, cov_full, cov_err_entry, cov_ack_bad, cov_rd_err_cmp, cov_wr_err_cmp,
              cov_grant_m);
     $display("retire held by m_cmp %0d back-to-back m_cmp %0d", cov_cmp_held, cov_cmp_b2b);
+    $display(
+        "reservation: given %0d (parked %0d, in flight %0d) released %0d waking %0d, others held back %0d, holder parks set %0d full %0d, then served %0d/%0d",
+        cov_assign, cov_assign_parked, cov_assign_flight, cov_release, cov_release_wakes,
+        cov_held_parks, cov_holder_set_park, cov_holder_full_park, cov_holder_way_after_park,
+        cov_holder_bib_after_park);
     need(cov_issue > 0 && cov_retire > 0, "issue and retire");
     need(cov_cmp_held > 0, "retire held until the completion left");
     case (test_name)
@@ -1110,6 +1278,23 @@ module tb_hn_tracker #(
         need(cov_rd_err_cmp > 0 && cov_wr_err_cmp > 0, "slice errors in completions");
       end
       "directed": need(directed_step >= 5, "directed sequence finished");
+      "resv", "resv_bib": begin
+        need(cov_assign > 0 && cov_release > 0, "reservation given and released");
+        // The release wakes every parked waiting entry, and a first waiter is
+        // still in flight when it is given the reservation, so no holder is
+        // parked when it gets it
+        need(cov_assign_flight > 0 && cov_assign_parked == 0,
+             "reservation given to an entry in flight, and never to a parked one");
+        need(cov_release_wakes > 0 && cov_held_parks > 0,
+             "other entries held back and woken by the release");
+        if (test_name == "resv") begin
+          need(cov_holder_set_park > 0 && cov_holder_way_after_park > 0,
+               "holder parked for a way and then served");
+        end else begin
+          need(cov_holder_full_park > 0 && cov_holder_bib_after_park > 0,
+               "holder parked for the BIB and then served");
+        end
+      end
       default: ;
     endcase
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
