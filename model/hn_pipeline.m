@@ -1,19 +1,27 @@
--- Home node filter pipeline of one set, cycle by cycle
+-- Home node filter pipeline of one set, cycle by cycle, with the reservation
+-- of the bounded waits
 
 const
   ENTRIES: 3;
   LINES: 3;
   WAYS: 2;
   BIBS: 1;
+  ARRIVALS: LINES * 3;
   -- Set false to remove the S3 compare with the previous S3's victim
   VICTIM_COMPARE: true;
   -- Set false to park even when a wake-up came while the lookup was in flight
   REISSUE: true;
   -- Set false to remove the forwarding of S3's row to S1 and S2
   FORWARD: true;
+  -- Set false to hold back only the allocations of the holder's set, as the
+  -- first form of the scheme did: then a hit of another request can make the
+  -- way that a retire freed busy again before the holder's lookup (H14)
+  HOLD_SET: true;
 
 type
   entry_t: 0..ENTRIES-1;
+  arrival_t: 0..ARRIVALS-1;
+  arrival_or_none: 0..ARRIVALS;
   entry_or_none: 0..ENTRIES;
   line_t: 0..LINES-1;
   way_t: 0..WAYS-1;
@@ -24,8 +32,10 @@ type
   -- FREE: a hit that invalidates the entry (WriteUnique, WriteBack, Evict)
   -- PLAIN: a hit or miss that leaves the entry as it is
   kind_t: enum { ALLOC, FREE, PLAIN };
+  -- parked on its line's BIB entry, on the set, on the full BIB, or on the
+  -- reservation of another request
   est_t: enum { E_NONE, E_WAIT, E_READY, E_FLIGHT, E_PARK_BIB, E_PARK_SET,
-                E_PARK_FULL, E_ACTIVE, E_DONE };
+                E_PARK_FULL, E_PARK_RESV, E_ACTIVE, E_DONE };
 
   entry_e: record
     st: est_t;
@@ -36,6 +46,15 @@ type
     way: way_t;
     bib: bib_t;
     woke: boolean;
+    -- waits for a resource (see Bounded waits)
+    waiting: boolean;
+    -- while it holds the reservation: a BIB free, or the retire of a way
+    -- holder, has come
+    seen_free: boolean;
+    seen_ret: boolean;
+    -- the lookup in flight started after such an event
+    lk_free: boolean;
+    lk_ret: boolean;
   end;
 
   tag_e: record
@@ -75,6 +94,8 @@ var
   last_victim: victim_e;
   -- 1 for a one-way set, 2 for a two-way set, fixed by the start state
   ways_used: 1..WAYS;
+  -- reservation holder, ENTRIES for none
+  resv: entry_or_none;
 
 procedure clear_stage(var s: stage_e);
 begin
@@ -96,6 +117,38 @@ function free_bib(): bib_t;
 begin
   for b: bib_t do if !bib[b].valid then return b; end; end;
   error "no free BIB entry";
+end;
+
+-- Entries enter the tracker in index order
+function oldest_waiting(): entry_or_none;
+begin
+  for i: entry_t do
+    if entry[i].waiting then return i; end;
+  end;
+  return ENTRIES;
+end;
+
+function parked(i: entry_t): boolean;
+begin
+  return entry[i].st = E_PARK_SET | entry[i].st = E_PARK_FULL | entry[i].st = E_PARK_RESV;
+end;
+
+-- A lookup of e ended active or on its line's BIB entry. The holder gives up
+-- the reservation, and its release wakes every waiting request.
+procedure stop_waiting(e: entry_t);
+begin
+  entry[e].waiting := false;
+  entry[e].seen_free := false;
+  entry[e].seen_ret := false;
+  if resv = e then
+    resv := ENTRIES;
+    for i: entry_t do
+      if entry[i].waiting then
+        if parked(i) then entry[i].st := E_READY; end;
+        if entry[i].st = E_FLIGHT then entry[i].woke := true; end;
+      end;
+    end;
+  end;
 end;
 
 procedure park(e: entry_t; st: est_t);
@@ -126,11 +179,13 @@ begin
 
   if VICTIM_COMPARE & last_victim.valid & last_victim.line = l then
     entry[e].bib := last_victim.bib;
+    stop_waiting(e);
     park(e, E_PARK_BIB);
     return;
   end;
   if s3.bib_hit then
     entry[e].bib := s3.bib;
+    stop_waiting(e);
     park(e, E_PARK_BIB);
     return;
   end;
@@ -138,6 +193,15 @@ begin
   hit := false;
   for i: way_t do
     if s3.row[i].valid & s3.row[i].line = l then hit := true; w := i; end;
+  end;
+
+  -- Holder status is taken here, at the decision. A lookup held back by the
+  -- reservation is not repeated on a wake-up, because only the release
+  -- lets it go on.
+  if resv < ENTRIES & resv != e & (HOLD_SET | (!hit & entry[e].kind = ALLOC)) then
+    entry[e].waiting := true;
+    entry[e].st := E_PARK_RESV;
+    return;
   end;
 
   if !hit & entry[e].kind = ALLOC then
@@ -149,8 +213,22 @@ begin
     for i: way_t do
       if !found & i < ways_used & !s3.busy[i] then found := true; v := i; end;
     end;
-    if !found then park(e, E_PARK_SET); return; end;
-    if s3.row[v].valid & bib_full() then park(e, E_PARK_FULL); return; end;
+    if !found then
+      if resv = e & entry[e].lk_ret then
+        error "the holder found no way at its first lookup after a retire";
+      end;
+      entry[e].waiting := true;
+      park(e, E_PARK_SET);
+      return;
+    end;
+    if s3.row[v].valid & bib_full() then
+      if resv = e & entry[e].lk_free then
+        error "the holder found no BIB entry at its first lookup after a free";
+      end;
+      entry[e].waiting := true;
+      park(e, E_PARK_FULL);
+      return;
+    end;
     if s3.row[v].valid then
       b := free_bib();
       victim.valid := true;
@@ -168,10 +246,11 @@ begin
     if i != e & entry[i].st = E_ACTIVE & entry[i].line = l then
       error "two active transactions on one line";
     end;
-    if i < e & entry[i].line = l & entry[i].st != E_DONE then
+    if i < e & entry[i].st != E_DONE & entry[i].line = l then
       error "a line's requests made active out of arrival order";
     end;
   end;
+  stop_waiting(e);
   entry[e].st := E_ACTIVE;
   entry[e].holds_way := false;
   if hit then
@@ -199,6 +278,8 @@ var
   next3: stage_e;
   tail: entry_or_none;
   woke: boolean;
+  free_before: boolean;
+  way_ret: boolean;
 begin
   pre := ram;
   row := ram;
@@ -207,6 +288,9 @@ begin
   undefine victim.bib;
   made_busy := WAYS;
   woke := ret < ENTRIES | bf < BIBS;
+  free_before := resv = ENTRIES;
+  way_ret := false;
+  if ret < ENTRIES then way_ret := entry[ret].holds_way; end;
 
   -- a wake-up in any cycle from issue to S3 re-issues the lookup
   if woke then
@@ -215,14 +299,23 @@ begin
     end;
   end;
 
-  -- wake-ups reach the entries parked before this cycle
+  -- events that the holder has been waiting for
+  if resv < ENTRIES then
+    if bf < BIBS then entry[resv].seen_free := true; end;
+    if way_ret then entry[resv].seen_ret := true; end;
+  end;
+
+  -- wake-ups reach the entries parked before this cycle. While the
+  -- reservation is held they wake only the holder.
   for i: entry_t do
-    if bf < BIBS & (entry[i].st = E_PARK_FULL | (entry[i].st = E_PARK_BIB & entry[i].bib = bf)) then
+    if bf < BIBS & entry[i].st = E_PARK_BIB & entry[i].bib = bf then
       entry[i].st := E_READY;
       undefine entry[i].bib;
     end;
-    if ret < ENTRIES & entry[i].st = E_PARK_SET & entry[ret].holds_way then
-      entry[i].st := E_READY;
+    if resv = ENTRIES | resv = i then
+      if (bf < BIBS & entry[i].st = E_PARK_FULL) | (way_ret & entry[i].st = E_PARK_SET) then
+        entry[i].st := E_READY;
+      end;
     end;
   end;
 
@@ -275,6 +368,8 @@ begin
     entry[ret].succ := ENTRIES;
     entry[ret].holds_way := false;
     undefine entry[ret].way;
+    undefine entry[ret].line;
+    undefine entry[ret].kind;
   end;
 
   -- arrival: linked behind the tail of its line unless that tail retires now
@@ -290,6 +385,11 @@ begin
     entry[arrived].succ := ENTRIES;
     entry[arrived].holds_way := false;
     entry[arrived].woke := false;
+    entry[arrived].waiting := false;
+    entry[arrived].seen_free := false;
+    entry[arrived].seen_ret := false;
+    entry[arrived].lk_free := false;
+    entry[arrived].lk_ret := false;
     if tail < ENTRIES then
       entry[tail].succ := arrived;
       entry[arrived].st := E_WAIT;
@@ -302,6 +402,8 @@ begin
   -- the entry leaving S3 has its result
   if s3.valid then
     entry[s3.e].woke := false;
+    entry[s3.e].lk_free := false;
+    entry[s3.e].lk_ret := false;
   end;
 
   -- shift, and issue into S1
@@ -311,8 +413,22 @@ begin
   if iss < ENTRIES then
     entry[iss].st := E_FLIGHT;
     entry[iss].woke := woke;
+    entry[iss].lk_free := entry[iss].seen_free;
+    entry[iss].lk_ret := entry[iss].seen_ret;
     s1.valid := true;
     s1.e := iss;
+  end;
+
+  -- A reservation that was free in this cycle goes to the oldest waiting
+  -- request, so a release is followed by one cycle without a holder. The
+  -- holder is looked up again, and a lookup of it already in flight is
+  -- repeated if it ends waiting.
+  if free_before then
+    resv := oldest_waiting();
+    if resv < ENTRIES then
+      if parked(resv) then entry[resv].st := E_READY; end;
+      if entry[resv].st = E_FLIGHT then entry[resv].woke := true; end;
+    end;
   end;
 end;
 
@@ -330,8 +446,14 @@ ruleset two_ways: boolean; valid0: boolean; valid1: boolean do
       undefine entry[i].way;
       undefine entry[i].bib;
       entry[i].woke := false;
+      entry[i].waiting := false;
+      entry[i].seen_free := false;
+      entry[i].seen_ret := false;
+      entry[i].lk_free := false;
+      entry[i].lk_ret := false;
     end;
     arrived := 0;
+    resv := ENTRIES;
     for w: way_t do
       ram[w].valid := false;
       undefine ram[w].line;
@@ -358,16 +480,28 @@ ruleset two_ways: boolean; valid0: boolean; valid1: boolean do
   end;
 end;
 
-ruleset arrive: boolean; al: line_t; ak: kind_t; ret: entry_or_none; bf: bib_or_none; iss: entry_or_none do
+-- An arrival is one of LINES * 3 pairs of line and kind, line * 3 + 0 for
+-- ALLOC, 1 for FREE and 2 for PLAIN, or none (ARRIVALS)
+function arrival_kind(a: arrival_t): kind_t;
+begin
+  if a % 3 = 0 then return ALLOC; end;
+  if a % 3 = 1 then return FREE; end;
+  return PLAIN;
+end;
+
+ruleset a: arrival_or_none; ret: entry_or_none; bf: bib_or_none; iss: entry_or_none do
   rule "clock"
-    (arrive -> arrived < ENTRIES)
-    & (!arrive -> (al = 0 & ak = ALLOC))
+    (a < ARRIVALS -> arrived < ENTRIES)
     & (ret < ENTRIES -> entry[ret].st = E_ACTIVE)
     & (bf < BIBS -> bib[bf].valid)
     & (iss < ENTRIES -> entry[iss].st = E_READY)
   ==>
   begin
-    clock(arrive, al, ak, ret, bf, iss);
+    if a < ARRIVALS then
+      clock(true, a / 3, arrival_kind(a), ret, bf, iss);
+    else
+      clock(false, 0, ALLOC, ret, bf, iss);
+    end;
   end;
 end;
 
@@ -397,14 +531,33 @@ invariant "an entry parked on a BIB entry waits for its own line"
     entry[i].st = E_PARK_BIB -> (bib[entry[i].bib].valid & bib[entry[i].bib].line = entry[i].line)
   end;
 
-invariant "an entry parked on the set waits for a way holder"
+-- Another request's parked entry is woken by the release, so it needs only
+-- a holder. The holder needs the event it parked for.
+invariant "a parked waiting entry has a holder to wake it"
   forall i: entry_t do
-    entry[i].st = E_PARK_SET -> exists j: entry_t do entry[j].st = E_ACTIVE & entry[j].holds_way end
+    parked(i) -> (entry[i].waiting & resv < ENTRIES)
   end;
 
-invariant "an entry parked on the BIB waits while it is full"
+invariant "a holder parked on the set waits for a way holder"
   forall i: entry_t do
-    entry[i].st = E_PARK_FULL -> bib_full()
+    (resv = i & entry[i].st = E_PARK_SET) ->
+      exists j: entry_t do entry[j].st = E_ACTIVE & entry[j].holds_way end
+  end;
+
+invariant "a holder parked on the BIB waits while it is full"
+  forall i: entry_t do
+    (resv = i & entry[i].st = E_PARK_FULL) -> bib_full()
+  end;
+
+invariant "the holder is never parked on its own reservation"
+  resv < ENTRIES -> entry[resv].st != E_PARK_RESV;
+
+invariant "the reservation is held by a waiting request"
+  resv < ENTRIES -> entry[resv].waiting;
+
+invariant "a waiting request is a head that is not active"
+  forall i: entry_t do
+    entry[i].waiting -> (entry[i].st = E_READY | entry[i].st = E_FLIGHT | parked(i))
   end;
 
 liveness "every request can complete"
