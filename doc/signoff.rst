@@ -175,24 +175,27 @@ a test that moved. We have not traced which.
 Home node results
 ~~~~~~~~~~~~~~~~~
 
-Measured with ``make coverage-hn JOBS=4`` at commit 91e98de, on an
-eight-core machine shared with other jobs, after the intake's class quotas
-and the new registers were merged. The 26 tests of the ``SET_W`` 2 build
-passed, and the two full-size tests were skipped. The build took about 4.5
-minutes of wall time and the tests 48 seconds (at most 14 seconds for one
-test), 11.5 processor minutes in all. In ``make -j2 coverage JOBS=4`` at
-commit 4030ebe the home node's part ran beside the slice's tests and took
-9.6 minutes. On CI's two cores we expect the home node to add about five
-minutes to the target, which has not been run on a two-core machine.
+Measured with ``make coverage-hn JOBS=4`` at commit 720d93e, on an
+eight-core machine shared with other jobs, after the intake's class quotas,
+the new registers, the BIB class quota, filter error injection and the
+reservation were merged. The 26 tests of the ``SET_W`` 2 build passed, and
+the two full-size tests were skipped. The build took 10.2 minutes of wall
+time beside the slice's tests and the tests 52 seconds (at most 21 seconds
+for one test), 12.6 processor minutes in all. On CI's two cores we expect
+the home node to add about six minutes to the target, which has not been run
+on a two-core machine. The slice's figures in the same tree are those of
+the table above, with all 49 of its points hit.
 
 ==========================  ===============  ===============
 File                        Lines            Branches
 ==========================  ===============  ===============
 atc_hn_intake.v             11/11            6/6
-atc_hn_tracker.v            148/148          38/38
+atc_hn_issue.v              25/25            18/18
+atc_hn_resv.v               15/15            8/8
+atc_hn_tracker.v            135/135          24/24
 atc_hn_decide.v             89/89            14/14
-atc_hn_pipe.v               160/162          38/38
-atc_hn_bib.v                37/37            20/20
+atc_hn_pipe.v               187/189          40/40
+atc_hn_bib.v                39/39            20/20
 atc_hn_snoop.v              45/45            42/42
 atc_hn_memif.v              52/52            77/78
 atc_hn_cmp.v                15/15            16/16
@@ -200,7 +203,7 @@ atc_hn_dbuf.v               22/22            10/10
 atc_hn_regs_counters.v      20/20            7/8
 atc_hn_regs.v               61/82            19/22
 atc_hn.v                    no               code
-Total                       660/683 96.6%    287/292 98.3%
+Total                       716/739 96.9%    301/306 98.4%
 ==========================  ===============  ===============
 
 Everything that no test reaches can be reached, and each needs a test.
@@ -224,8 +227,9 @@ writes of the new registers   the event counters, ``TRK_QUOTA`` and
 the clearing write
 ============================  ===================================================
 
-Of the 105 cover points, 75 were hit. Of the 30 missed, 6 wait for a
-feature that is not built, the reservation. The other 24 need tests.
+Of the 105 cover points, 79 were hit, the reservation taken after a wait
+for a way and the holder served with a way and with a BIB entry among them.
+All 26 missed points need tests.
 
 =====================================  =======================================
 Missed point                           What reaches it
@@ -239,9 +243,14 @@ Missed point                           What reaches it
                                        wakes the parked allocation
 ``cov_h8_full_again``                  Two allocations parked on the full BIB,
                                        of which only one gets the freed entry
-``cov_h8_set_again``                   Two allocations to a set whose 16 ways
-                                       are busy, woken by one retire, of which
-                                       only one gets the way
+``cov_resv_taken_bib``                 The reservation given to a request
+                                       that waited for a BIB entry, so again
+                                       a full BIB or a class at its
+                                       ``BIB_QUOTA.MAX``
+``cov_resv_holds_bib``,                Another request's lookup held back
+``cov_resv_holds_set``                 while the reservation is held, for a
+                                       BIB entry while one is free, and in
+                                       the holder's set
 ``cov_slice_write_error_dirty_read``   A ReadShared of a line that another
                                        node holds in M, with SLVERR on the
                                        write of the dirty data
