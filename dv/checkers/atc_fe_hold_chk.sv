@@ -1,24 +1,26 @@
 // Bound checker for a holding buffer: capacity, registered READY and room
 
-module atc_fe_hold_chk (
+module atc_fe_hold_chk #(
+    parameter ID_W = 8
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        accept_en,
     input logic        in_valid,
     input logic        in_ready,
     input logic [ 3:0] in_cls,
-    input logic [ 7:0] in_id,
+    input logic [ID_W-1:0] in_id,
     input logic [15:0] may_take,
     input logic        enter_valid,
     input logic [ 3:0] enter_cls,
-    input logic [ 7:0] enter_id,
+    input logic [ID_W-1:0] enter_id,
     input logic [15:0] room,
     input logic        empty,
     // Internal
     input logic [ 1:0] valid_reg,
     input logic        ready_next,
     input logic [ 3:0] cls_reg    [2],
-    input logic [ 7:0] id_reg     [2],
+    input logic [ID_W-1:0] id_reg     [2],
     input logic        take_old,
     input logic        take_young,
     input logic        take_in
@@ -85,4 +87,4 @@ module atc_fe_hold_chk (
 
 endmodule
 
-bind atc_fe_hold atc_fe_hold_chk u_chk (.*);
+bind atc_fe_hold atc_fe_hold_chk #(.ID_W(ID_W)) u_chk (.*);
