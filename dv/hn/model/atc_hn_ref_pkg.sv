@@ -247,6 +247,29 @@ package atc_hn_ref_pkg;
     protected bit [15:0] nru[];
     protected atc_hn_victim victims[$];
 
+    // Event counters as the registers should read them once idle
+    protected longint unsigned requests_seen[8];
+    protected longint unsigned hits;
+    protected longint unsigned misses;
+    protected longint unsigned snoops_seen;
+    protected longint unsigned bib_snoops_seen;
+    protected longint unsigned evictions;
+    protected longint unsigned dirty_answers;
+    protected longint unsigned ecc_corrected;
+    protected longint unsigned ecc_uncorrectable;
+
+    // Filter error injection, exact mode only: armed by FILTER_INJECT, then
+    // planted in the next row written, then found by the next lookup of that set
+    protected bit inject_armed;
+    protected bit inject_double;
+    protected int inject_way;
+    protected int planted_way[int];
+    protected bit planted_double[int];
+    protected int uncorrectable_set;
+    protected int uncorrectable_way;
+    protected bit [38:0] lost_line;
+    protected bit line_lost;
+
     function new(int set_w);
       set_width = set_w;
       sets = 1 << set_w;
@@ -283,6 +306,106 @@ package atc_hn_ref_pkg;
         way_valid[set] = '0;
         nru[set] = '0;
       end
+      clear_counters();
+      inject_armed = 1'b0;
+      planted_way.delete();
+      planted_double.delete();
+      uncorrectable_set = -1;
+      uncorrectable_way = -1;
+      line_lost = 1'b0;
+    endfunction
+
+    // A write of a counter register clears it
+    function void clear_counters();
+      foreach (requests_seen[op]) requests_seen[op] = 0;
+      hits = 0;
+      misses = 0;
+      snoops_seen = 0;
+      bib_snoops_seen = 0;
+      evictions = 0;
+      dirty_answers = 0;
+      ecc_corrected = 0;
+      ecc_uncorrectable = 0;
+    endfunction
+
+    // Expected counter values
+    function longint unsigned expected_requests(int op);
+      return requests_seen[op];
+    endfunction
+
+    function longint unsigned expected_hits();
+      return hits;
+    endfunction
+
+    function longint unsigned expected_misses();
+      return misses;
+    endfunction
+
+    function longint unsigned expected_snoops();
+      return snoops_seen;
+    endfunction
+
+    // Exact mode predicts every victim, otherwise the snoop IDs of the BIB tell
+    function longint unsigned expected_back_invalidations();
+      return exact ? evictions : bib_snoops_seen;
+    endfunction
+
+    function longint unsigned expected_dirty_responses();
+      return dirty_answers;
+    endfunction
+
+    function longint unsigned expected_ecc_corrected();
+      return ecc_corrected;
+    endfunction
+
+    function longint unsigned expected_ecc_uncorrectable();
+      return ecc_uncorrectable;
+    endfunction
+
+    // FILTER_INJECT written with SINGLE or DOUBLE set
+    function void arm_injection(bit double_bit, int way);
+      if (!exact) fail("filter error injection needs exact mode");
+      inject_armed = 1'b1;
+      inject_double = double_bit;
+      inject_way = way;
+    endfunction
+
+    function void disarm_injection();
+      inject_armed = 1'b0;
+    endfunction
+
+    function bit injection_armed();
+      return inject_armed;
+    endfunction
+
+    // Set and way of the last uncorrectable way found, and the line it held
+    function int last_uncorrectable_set();
+      return uncorrectable_set;
+    endfunction
+
+    function int last_uncorrectable_way();
+      return uncorrectable_way;
+    endfunction
+
+    function bit last_line_lost(output bit [47:0] addr);
+      addr = line_address(lost_line);
+      return line_lost;
+    endfunction
+
+    // Victim way that the next allocation in a set takes, exact mode with
+    // nothing busy
+    function int next_victim(int set);
+      for (int i = 0; i < HN_REF_WAYS; i++) if (!way_valid[set][i]) return i;
+      for (int i = 0; i < HN_REF_WAYS; i++) if (!nru[set][i]) return i;
+      return 0;
+    endfunction
+
+    function bit [47:0] line_in_way(int set, int way);
+      return way_valid[set][way] ? line_address(way_line[set*HN_REF_WAYS+way]) : '0;
+    endfunction
+
+    function bit way_is_valid(int set, int way);
+      return way_valid[set][way];
     endfunction
 
     function void set_verbose(bit on);
@@ -361,6 +484,7 @@ package atc_hn_ref_pkg;
       if (exact && !idle()) fail($sformatf("request %s node %0d txn %0d before idle: %s",
                                            request_name(op), src, txn, outstanding()));
       strap = slice_id;
+      requests_seen[op & 7]++;
       t.op = op;
       t.src = src;
       t.txn_id = txn;
@@ -393,6 +517,8 @@ package atc_hn_ref_pkg;
 
     // Snoops
     function void snoop(int op, bit [15:0] targets, bit [47:0] addr, int id);
+      snoops_seen++;
+      if (id >= HN_REF_ENTRIES) bib_snoops_seen++;
       if (!address_ok(addr, "snoop")) return;
       if (targets == '0) fail($sformatf("%s with no target, id %0d", snoop_name(op), id));
       if (id >= HN_REF_ENTRIES) bib_snoop(op, targets, addr[47:9], id);
@@ -500,6 +626,7 @@ package atc_hn_ref_pkg;
         return;
       end
 
+      if (data_valid && dirty) dirty_answers++;
       if (t != null) begin
         line = lines[t.laddr];
         op = t.snoop_op;
@@ -917,13 +1044,24 @@ package atc_hn_ref_pkg;
     protected function void lookup(atc_hn_txn t);
       atc_hn_line line = lines[t.laddr];
       bit [15:0] self = t.src < HN_REF_CACHING ? 16'(1) << t.src : '0;
-      bit [15:0] others = line.presence & ~self;
+      bit [15:0] others;
+      int set = set_of(t.laddr);
+      bit row_written = 1'b0;
+      string row_before;
+
+      if (exact) begin
+        row_written = find_planted(set);
+        row_before = row_image(set);
+      end
+      others = line.presence & ~self;
 
       t.looked_up = 1'b1;
       if (!line.valid) t.filter_case = CASE_MISS;
       else if (!line.unique_line) t.filter_case = CASE_SHARED;
       else if (line.presence == self) t.filter_case = CASE_SELF;
       else t.filter_case = CASE_OTHER;
+      if (t.filter_case == CASE_MISS) misses++;
+      else hits++;
       t.read_plan = READ_NONE;
       t.write_plan = WRITE_NONE;
       t.cmp_opcode = COMP;
@@ -1029,6 +1167,47 @@ package atc_hn_ref_pkg;
 
       // Snoops to a unique owner may return the line
       t.unique_snoop = t.filter_case == CASE_OTHER;
+
+      if (exact && (row_written || row_image(set) != row_before) && inject_armed) begin
+        planted_way[set] = inject_way;
+        planted_double[set] = inject_double;
+        inject_armed = 1'b0;
+      end
+    endfunction
+
+    // Entries of a filter row, to tell whether a lookup wrote it
+    protected function string row_image(int set);
+      string text = "";
+      for (int i = 0; i < HN_REF_WAYS; i++)
+        if (way_valid[set][i]) begin
+          atc_hn_line other = lines[way_line[set*HN_REF_WAYS+i]];
+          text = {text, $sformatf("%0d:%h:%0b:%h ", i, other.laddr, other.unique_line,
+                                  other.presence)};
+        end
+      return text;
+    endfunction
+
+    // An injected error that the lookup finds: a single one is corrected and
+    // the row written back, a double one invalidates the way
+    protected function bit find_planted(int set);
+      int way;
+      if (!planted_way.exists(set)) return 1'b0;
+      way = planted_way[set];
+      if (!planted_double[set]) begin
+        ecc_corrected++;
+      end else begin
+        ecc_uncorrectable++;
+        uncorrectable_set = set;
+        uncorrectable_way = way;
+        line_lost = way_valid[set][way];
+        if (line_lost) begin
+          lost_line = way_line[set*HN_REF_WAYS+way];
+          invalidate(lines[lost_line]);
+        end
+      end
+      planted_way.delete(set);
+      planted_double.delete(set);
+      return 1'b1;
     endfunction
 
     protected function void plan_snoop(atc_hn_txn t, int op, bit [15:0] targets);
@@ -1094,6 +1273,7 @@ package atc_hn_ref_pkg;
         victim.unique_line = old.unique_line;
         victim.cls = t.cls;
         victims.push_back(victim);
+        evictions++;
         old.valid = 1'b0;
         old.unique_line = 1'b0;
         old.presence = '0;

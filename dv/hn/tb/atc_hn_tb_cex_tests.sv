@@ -431,6 +431,7 @@ package atc_hn_tb_cex_tests_pkg;
       longint released;
       longint opened = -1;
       longint room_cycle = -1;
+      longint ready_cycle = -1;
       longint last_not_ready = -1;
       bit [31:0] status;
       int ops = plusarg("OPS", 60);
@@ -464,10 +465,11 @@ package atc_hn_tb_cex_tests_pkg;
         released = env.cycle;
         fork
           begin
-            while (room_cycle < 0) begin
+            while (room_cycle < 0 || ready_cycle < 0) begin
               @(negedge env.vif.clk);
               #2;
               if (opened < 0 && open_ports() != "") opened = env.cycle;
+              if (ready_cycle < 0 && env.vif.s_req_ready) ready_cycle = env.cycle;
               if (env.vif.s_req_room != 0) room_cycle = env.cycle;
             end
           end
@@ -486,9 +488,13 @@ package atc_hn_tb_cex_tests_pkg;
           env.error($sformatf("ports open at %0d while STATUS.READY read clear at %0d", opened, last_not_ready));
         if (room_cycle < 0 || first.accept_cycle > room_cycle + 1)
           env.error($sformatf("first request accepted at %0d, room set at %0d", first.accept_cycle, room_cycle));
+        if (first.accept_cycle != ready_cycle)
+          env.error($sformatf("first request accepted at %0d, s_req_ready first high at %0d", first.accept_cycle,
+                              ready_cycle));
         expect_completion("first request after reset", first, CMP_COMPDATA, GRANT_E);
         opened = -1;
         room_cycle = -1;
+        ready_cycle = -1;
         last_not_ready = -1;
 
         // Traffic again on the same lines, which now read as the slice's reset contents

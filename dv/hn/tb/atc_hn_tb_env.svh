@@ -85,6 +85,10 @@ class atc_hn_env;
   int unsigned load_count;
   bit logging;
 
+  // Counter registers are compared with the model at the end unless a test
+  // disturbs them on purpose
+  bit check_counters_at_end;
+
   // Watchdog
   longint last_progress;
   longint watchdog_limit;
@@ -105,6 +109,7 @@ class atc_hn_env;
     watchdog_limit = 5000;
     cycle_limit = 2_000_000;
     logging = 1;
+    check_counters_at_end = 1;
   endfunction
 
   // The event simulator goes on after $error, so a broken design could
@@ -502,7 +507,8 @@ class atc_hn_env;
   endtask
 
   // Registers
-  task apb(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata, output bit slverr);
+  task apb(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata, output bit slverr,
+           input bit [3:0] strobe = 4'hF);
     int wait_count = 0;
     @(negedge vif.clk);
     vif.s_apb_psel = 1'b1;
@@ -510,7 +516,7 @@ class atc_hn_env;
     vif.s_apb_pwrite = write;
     vif.s_apb_paddr = addr;
     vif.s_apb_pwdata = wdata;
-    vif.s_apb_pstrb = 4'hF;
+    vif.s_apb_pstrb = strobe;
     vif.s_apb_pprot = 3'd0;
     @(negedge vif.clk);
     vif.s_apb_penable = 1'b1;
@@ -612,6 +618,39 @@ class atc_hn_env;
     return errors + model.error_count();
   endfunction
 
+  // Event counters against the model, with the home node idle
+  task expect_count(bit [11:0] addr, longint unsigned want, string name, string when);
+    bit [31:0] value;
+    bit [31:0] saturated = want > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : 32'(want);
+    reg_read(addr, value);
+    if (value != saturated) error($sformatf("%s reads %0d %s, expected %0d", name, value, when, saturated));
+  endtask
+
+  task check_counters(string when);
+    for (int op = 0; op < 8; op++)
+      expect_count(REG_REQ + 12'(4 * op), model.expected_requests(op), $sformatf("REQ[%0d]", op), when);
+    expect_count(REG_FILTER_HIT, model.expected_hits(), "FILTER_HIT", when);
+    expect_count(REG_FILTER_MISS, model.expected_misses(), "FILTER_MISS", when);
+    expect_count(REG_SNOOP, model.expected_snoops(), "SNOOP", when);
+    expect_count(REG_BACK_INV, model.expected_back_invalidations(), "BACK_INV", when);
+    expect_count(REG_DIRTY_RSP, model.expected_dirty_responses(), "DIRTY_RSP", when);
+    expect_count(REG_ECC_CORR, model.expected_ecc_corrected(), "ECC_CORR", when);
+    expect_count(REG_ECC_UNCORR, model.expected_ecc_uncorrectable(), "ECC_UNCORR", when);
+  endtask
+
+  // Clear every event counter by a write, and the model's with them
+  task clear_counters();
+    for (int op = 0; op < 8; op++) reg_write(REG_REQ + 12'(4 * op), 32'hFFFF_FFFF);
+    reg_write(REG_FILTER_HIT, 0);
+    reg_write(REG_FILTER_MISS, 1);
+    reg_write(REG_SNOOP, 32'h8000_0000);
+    reg_write(REG_BACK_INV, 0);
+    reg_write(REG_DIRTY_RSP, 32'h5A5A_5A5A);
+    reg_write(REG_ECC_CORR, 0);
+    reg_write(REG_ECC_UNCORR, 0);
+    model.clear_counters();
+  endtask
+
   task finish();
     bit [31:0] status;
     wait_quiet();
@@ -629,8 +668,7 @@ class atc_hn_env;
     if (status != 0) error($sformatf("ERR_INFO %h at the end, expected 0", status));
     reg_read(REG_IRQ_STATUS, status);
     if (status != 0) error($sformatf("IRQ_STATUS %h at the end, expected 0", status));
-    reg_read(REG_ECC_CORR, status);
-    if (status != 0) error($sformatf("ECC_CORR %0d at the end, expected 0", status));
+    if (check_counters_at_end) check_counters("at the end");
     model.final_check();
     $display("%0d requests, %0d snoops (%0d back-invalidations), %0d completions, %0d loads checked, %0d slice reads, %0d slice writes",
              req_count, snp_count, bib_snp_count, cmp_count, load_count, mem.read_count,

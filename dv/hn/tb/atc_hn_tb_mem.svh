@@ -32,6 +32,11 @@ class atc_hn_mem;
   int w_stall_pct;
   bit in_order;
   bit hold_b;
+  bit hold_r;
+
+  // Error answers: the response code, and every access failing at once
+  bit [1:0] error_resp;
+  bit fail_all;
 
   atc_hn_mem_read reads[$];
   atc_hn_mem_write aw_q[$];
@@ -54,6 +59,7 @@ class atc_hn_mem;
     aw_stall_pct = 20;
     w_stall_pct = 20;
     in_order = 0;
+    error_resp = 2'b10;
     r_index = -1;
     b_index = -1;
   endfunction
@@ -112,7 +118,7 @@ class atc_hn_mem;
 
     if (r_index < 0) begin
       int due_list[$];
-      foreach (reads[i]) if (reads[i].due <= now) due_list.push_back(i);
+      foreach (reads[i]) if (reads[i].due <= now && !hold_r) due_list.push_back(i);
       if (due_list.size() != 0) begin
         r_index = in_order ? due_list[0] : due_list[$urandom_range(due_list.size() - 1)];
         vif.m_axi_rvalid = 1'b1;
@@ -147,7 +153,7 @@ class atc_hn_mem;
     read.addr = vif.m_axi_araddr;
     read.due = env.cycle + draw_latency();
     read.data = read_line(read.addr);
-    read.resp = read_error.exists(read.addr[47:6]) ? 2'b10 : 2'b00;
+    read.resp = fail_all || read_error.exists(read.addr[47:6]) ? error_resp : 2'b00;
     foreach (reads[i])
       if (reads[i].id == read.id)
         env.error($sformatf("memory: AR ID %0d reused while its read is open", read.id));
@@ -192,8 +198,8 @@ class atc_hn_mem;
       bit [63:0] strb = w_strb_q.pop_front();
       bit [41:0] key = write.addr[47:6];
       bit [511:0] line = read_line(write.addr);
-      if (write_error.exists(key)) begin
-        write.resp = 2'b10;
+      if (fail_all || write_error.exists(key)) begin
+        write.resp = error_resp;
       end else begin
         for (int b = 0; b < 64; b++) if (strb[b]) line[b*8+:8] = data[b*8+:8];
         image[key] = line;

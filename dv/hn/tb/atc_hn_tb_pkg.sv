@@ -49,16 +49,26 @@ package atc_hn_tb_pkg;
   localparam bit [11:0] REG_ERR_ADDR_LO = 12'h020;
   localparam bit [11:0] REG_ERR_ADDR_HI = 12'h024;
   localparam bit [11:0] REG_ECC_CORR = 12'h040;
+  localparam bit [11:0] REG_FILTER_INJECT = 12'h044;
+  localparam bit [11:0] REG_ECC_UNCORR = 12'h048;
+  localparam bit [11:0] REG_REQ = 12'h080;
+  localparam bit [11:0] REG_FILTER_HIT = 12'h0A0;
+  localparam bit [11:0] REG_FILTER_MISS = 12'h0A4;
+  localparam bit [11:0] REG_SNOOP = 12'h0A8;
+  localparam bit [11:0] REG_BACK_INV = 12'h0AC;
+  localparam bit [11:0] REG_DIRTY_RSP = 12'h0B0;
   localparam bit [31:0] HN_ID_VALUE = 32'h4154_4E01;
   localparam int STATUS_READY = 0;
   localparam int STATUS_IDLE = 1;
   localparam int IRQ_ERROR = 0;
+  localparam int IRQ_ECC_CORR = 1;
 
   // Logged error codes
   localparam int ERR_WRONG_SLICE = 1;
   localparam int ERR_BAD_OPCODE = 2;
   localparam int ERR_SLICE_READ = 3;
   localparam int ERR_SLICE_WRITE = 4;
+  localparam int ERR_FILTER_UNCORR = 9;
 
   typedef class atc_hn_env;
 
