@@ -911,8 +911,10 @@ Interconnect           Presents one request at a time, taken round-robin
 Memory                 An AXI4 slave in place of the slice. Reads and
                        writes are answered out of order after 20 to 200
                        cycles. AR, AW and W each stall 20 % of the cycles.
-                       A read or write error can be set per line, and a
-                       failed write leaves the line as it was. The
+                       A read or write error can be set per line, or for
+                       every access at once, answered SLVERR or DECERR, and
+                       a failed write leaves the line as it was. R and B
+                       can each be held back and released together. The
                        performance tests use a fixed latency and no stalls.
 APB driver             Register reads and writes, polls of STATUS.
 Watchdog               Ends a test that stops making progress.
@@ -951,6 +953,45 @@ in a known order. In the other tests the model checks only the global rules:
 * Every read returns the latest value, and a ReadOnce a value the line held
   since its request.
 * At the end nothing is outstanding and no set holds more than 16 lines.
+
+The model also keeps the value that every event counter must read once the
+home node is idle, counted from the last reset or from the last time the
+test cleared the counters:
+
+==============  ==============================================================
+Counter         What the model counts
+==============  ==============================================================
+``REQ[k]``      Every ``s_req`` handshake by opcode, refused requests included
+``FILTER_HIT``  Lookups of requests that are not refused and find their line.
+                The model looks every such request up once, in exact mode at
+                its turn and otherwise at its first message, and the filter
+                state of a line is exact in both modes (a request for a line
+                in the BIB waits until the BIB entry is freed, after its
+                snoop). So hits and misses are predicted one by one in every
+                test, and their sum is the number of requests not refused
+``FILTER_MISS`` The other lookups of those requests
+``SNOOP``       ``m_snp`` handshakes
+``BACK_INV``    In exact mode the victims the model predicts, otherwise the
+                snoops with IDs 64 to 79
+``DIRTY_RSP``   Responses with data and dirty that count as an answer: those
+                to a snoop that is outstanding from a target that has not
+                answered, including the ones logged as
+                ``ERR_SRSP_DIRTY_SHARED``
+``ECC_CORR``    Lookups that find an injected single-bit error
+``ECC_UNCORR``  Lookups that find an injected double-bit error
+==============  ==============================================================
+
+``env.finish`` reads all fifteen counters over APB after the home node is
+idle and compares them with the model. A test that clears the counters on
+purpose clears the model's copy with them (``env.clear_counters``).
+
+Filter error injection runs in exact mode. The test arms ``FILTER_INJECT``
+and tells the model (``arm_injection``). The model plants the error in the
+next row that a lookup writes, which is a lookup that changes an entry of
+the set or finds an error. The next lookup of that set then counts a
+corrected error, or treats the way as invalid, counts an uncorrectable one
+and loses the line the way held, and the decision table is applied to what
+is left.
 
 Responses and CompAcks that the home node must drop can be announced to the
 model (``expect_dropped``). The environment sends such messages with
@@ -1111,7 +1152,8 @@ hn_bib_two_frees              Design review H7: a dirty BIB entry's B and a
                               a request parked on the clean line
 hn_reset_mid                  Reset twice in random traffic: outputs and room
                               low in reset, ports closed until READY, READY
-                              in time, a request in the first cycle of room
+                              in time, a request taken in the first cycle of
+                              room and of ``s_req_ready``
 hn_protocol_errors            Exact mode. Snoop responses with no snoop
                               outstanding, from a non-target and from a
                               target that already answered are dropped, and
@@ -1122,13 +1164,64 @@ hn_protocol_errors            Exact mode. Snoop responses with no snoop
                               dropped. Each case checks ERR_INFO, ERR_ADDR,
                               ERR_COUNT and IRQ_STATUS, the touched request's
                               completion and data, and a later request
+hn_regs_quota                 Exact mode. Reset values of ``TRK_QUOTA``,
+                              ``BIB_QUOTA``, ``FILTER_INJECT`` and the
+                              counters. Quota writes up to each limit are
+                              taken, and every refused write (MAX zero or
+                              above the entry count, RESERVE above MAX,
+                              reserves summing above 63 or 15) gets PSLVERR
+                              and changes no quota. Partial PSTRB, writes to
+                              read-only registers and undefined addresses
+                              give PSLVERR and write nothing, and undefined
+                              addresses read zero. ``FILTER_INJECT`` holds
+                              what is written. Counters clear on any write,
+                              keep their value under partial strobes, and a
+                              request in the cycle of the clearing write
+                              counts after it
+hn_filter_inject.single       Exact mode. A single-bit error planted in the
+                              way that the next allocation writes, in an
+                              invalid way and in another valid way: the next
+                              lookup of the set behaves normally, and
+                              ``ECC_CORR``, ``IRQ_STATUS.ECC_CORR`` and
+                              ``irq`` follow
+hn_filter_inject.double       As above with a double-bit error: the way reads
+                              as invalid, so a ReadShared of the lost line
+                              misses and allocates that way again.
+                              ``ERR_FILTER_UNCORR`` is logged with the way
+                              and set, and ``ECC_UNCORR`` counts it
+hn_slice_errors_all           Exact mode. SLVERR and DECERR on the slice
+                              read of ReadShared, ReadUnique, an Upgrade
+                              treated as ReadUnique and ReadOnce, and on the
+                              slice write of WriteUnique (with and without
+                              merged dirty data), WriteBack, the dirty data
+                              of a ReadShared and a BIB entry: completion,
+                              ``ERR_INFO`` with the slot, ``ERR_ADDR`` and
+                              ``ERR_COUNT``
+hn_error_burst                24 ReadOnce and 24 WriteUnique, every access
+                              answered SLVERR, with R and B released
+                              together so that errors of both kinds arrive in
+                              the same cycle 24 cycles in a row.
+                              ``ERR_COUNT`` must equal the error responses
+                              and the log must hold one of the first cycle's
+hn_reset_busy                 Reset with all 64 tracker entries busy on
+                              slice reads that are never answered and the
+                              holding buffer full, then random traffic on
+                              old and new lines
+hn_reset_first_cycle          Exact mode. Three resets, each with a request
+                              waiting at the port and an APB access (ID,
+                              STATUS, a write of IRQ_MASK) in the first cycle
+                              after ``rst_n`` rises. The access completes at
+                              once, STATUS.READY is still clear, and the
+                              request is taken in the first cycle
+                              ``s_req_ready`` is high
 ============================  ================================================
 
 Every request other than a WriteUnique carries random strobes, and every
 request other than a WriteUnique or WriteBack random data, which the
 specification says are ignored (design review H6). Every test ends by
-checking that the error log, the interrupt status and the ECC count are
-clear, after the error tests have cleared what they logged.
+checking that the error log and the interrupt status are clear, after the
+error tests have cleared what they logged, and that every event counter
+reads what the model predicts.
 
 The performance tests print their figure on a line that starts with
 ``FIGURE``. ``hn_victim_b2b`` and ``hn_perf_alloc`` need the ``SET_W`` 2
@@ -1205,10 +1298,10 @@ Not verified yet
 
 * Per-class tracker quotas and BIB caps are not built, so nothing tests
   them. The port checker only checks that all room bits are equal.
-* Filter errors cannot be injected from the ports, so no top-level test
-  reaches the corrected and uncorrectable filter paths, ``ECC_CORR`` or
-  ``ERR_FILTER_UNCORR``. Only the pipeline unit bench plants errors, by
-  writing the filter RAM directly.
+* Filter errors are injected only in exact mode, one request at a time, so
+  no test plants one under random traffic or into a row that a waiting
+  request looks up.
+* Counter saturation at 0xFFFFFFFF is not reached by any test.
 * ``hn_protocol_errors`` covers every protocol error but
   ``ERR_SRSP_DIRTY_TWICE``, which the ports cannot reach. A snoop of a line
   that the filter holds as unique has a single target, so a second dirty
