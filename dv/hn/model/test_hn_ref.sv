@@ -1229,6 +1229,65 @@ module test_hn_ref;
     clean("reset in mid-traffic");
   endtask
 
+  // Event counters and filter error injection
+  task automatic test_counters();
+    bit [47:0] x = line_addr(1);
+    bit [47:0] y = line_addr(2);
+    bit [47:0] a = line_addr(3, 1);
+    bit [47:0] b = line_addr(4, 1);
+    bit [47:0] lost;
+
+    start();
+    make_shared(x, value(1));
+    make_modified(y, value(2), value(3));
+    model.request(READ_SHARED, 2, 5, y, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, y, 6);
+    model.snoop_response(1, 6, KEEPS_S, 1'b1, 1'b1, value(3));
+    model.completion(2, 5, COMP_DATA, STATE_S, 1'b0, 6, value(3));
+    model.slice_aw(6, y, 0);
+    model.slice_w(value(3), ALL);
+    model.slice_b(6, RESP_OKAY);
+    model.comp_ack(6);
+    model.request(7, 3, 1, x, 0, '0, '0, SLICE);
+    model.completion(3, 1, COMP, STATE_I, 1'b1, 9, '0);
+    check(model.expected_requests(READ_SHARED) == 3 && model.expected_requests(READ_UNIQUE) == 1 &&
+          model.expected_requests(7) == 1, "requests counted by opcode, refused ones too");
+    check(model.expected_hits() == 2 && model.expected_misses() == 2,
+          $sformatf("hits %0d and misses %0d, expected 2 and 2", model.expected_hits(),
+                    model.expected_misses()));
+    check(model.expected_snoops() == 2 && model.expected_dirty_responses() == 1,
+          "snoops and dirty responses counted");
+    model.clear_counters();
+    check(model.expected_requests(READ_SHARED) == 0 && model.expected_hits() == 0,
+          "counters cleared");
+
+    // A double-bit error planted by the allocation of b, found by the next lookup
+    from_slice(READ_SHARED, 1, 6, a, 1, value(4), STATE_E);
+    check(model.next_victim(1) == 1, "next victim of a set with one line is way 1");
+    model.arm_injection(1'b1, 1);
+    from_slice(READ_SHARED, 2, 7, b, 2, value(5), STATE_E);
+    check(!model.injection_armed() && model.filter_way(b) == 1, "injection planted by the allocation");
+    model.node_drop(2, b);
+    from_slice(READ_SHARED, 3, 8, b, 3, value(5), STATE_E);
+    check(model.expected_ecc_uncorrectable() == 1 && model.last_uncorrectable_way() == 1 &&
+          model.last_uncorrectable_set() == 1 && model.last_line_lost(lost) && lost == b,
+          "uncorrectable way found and its line lost");
+    filter_is(b, 1, 1, 16'h0008, "lost line allocated again");
+    check(model.expected_misses() == 3 && model.expected_hits() == 0, "lost line looked up as a miss");
+
+    // A single-bit error in an invalid way changes nothing else
+    model.arm_injection(1'b0, 9);
+    from_slice(READ_SHARED, 4, 9, line_addr(5, 1), 4, value(6), STATE_E);
+    model.request(READ_SHARED, 5, 10, a, 0, '0, '0, SLICE);
+    model.snoop(SNOOP_SHARED, 16'h0002, a, 5);
+    model.snoop_response(1, 5, KEEPS_S, 1'b1, 1'b0, value(4));
+    model.completion(5, 10, COMP_DATA, STATE_S, 1'b0, 5, value(4));
+    model.comp_ack(5);
+    check(model.expected_ecc_corrected() == 1 && model.expected_ecc_uncorrectable() == 1,
+          "corrected error counted once");
+    clean("counters and injection");
+  endtask
+
   initial begin
     test_read_shared();
     test_read_unique();
@@ -1245,6 +1304,7 @@ module test_hn_ref;
     test_line_order();
     test_values();
     test_open_points();
+    test_counters();
     if (failures == 0) $display("TEST test_hn_ref PASSED (%0d checks)", checks);
     else $display("TEST test_hn_ref FAILED: %0d of %0d checks", failures, checks);
     $finish;
