@@ -142,8 +142,15 @@ Weaknesses
 Home node
 ---------
 
-The home node's tests all pass, in Verilator and in the event simulator, so
-none of them is listed as a failing test.
+The tests below fail against the RTL of this branch, in Verilator and in
+the event simulator, because the features they check are not built yet.
+Every other home node test also fails at its end while the event counters
+are not built, because the end-of-test check reads them.
+
+* ``hn_regs_quota``: ``TRK_QUOTA``, ``BIB_QUOTA``, ``FILTER_INJECT`` and the event counters answer PSLVERR
+* ``hn_filter_inject.single``: ``FILTER_INJECT`` is not built
+* ``hn_filter_inject.double``: ``FILTER_INJECT`` is not built
+* ``hn_error_burst``: the memory manager's error queue of four overflows (see Weaknesses), and its checker stops the test
 
 Features not built yet:
 
