@@ -126,7 +126,7 @@ package atc_hn_tb_reg_tests_pkg;
                                  12'h180, 12'h200, 12'h800, 12'hFFC};
       bit [11:0] read_only[] = '{REG_ID, REG_CONFIG, REG_STATUS, REG_ERR_INFO, REG_ERR_ADDR_LO};
       bit [3:0] strobes[] = '{4'h0, 4'h1, 4'h3, 4'h7, 4'hE, 4'h8};
-      start(1);
+      start(0);
       large_caches();
 
       // Reset values
