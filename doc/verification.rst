@@ -1164,7 +1164,7 @@ hn_protocol_errors            Exact mode. Snoop responses with no snoop
                               dropped. Each case checks ERR_INFO, ERR_ADDR,
                               ERR_COUNT and IRQ_STATUS, the touched request's
                               completion and data, and a later request
-hn_regs_quota                 Exact mode. Reset values of ``TRK_QUOTA``,
+hn_regs_quota                 Reset values of ``TRK_QUOTA``,
                               ``BIB_QUOTA``, ``FILTER_INJECT`` and the
                               counters. Quota writes up to each limit are
                               taken, and every refused write (MAX zero or
