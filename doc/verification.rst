@@ -958,28 +958,30 @@ The model also keeps the value that every event counter must read once the
 home node is idle, counted from the last reset or from the last time the
 test cleared the counters:
 
-==============  ==============================================================
-Counter         What the model counts
-==============  ==============================================================
-``REQ[k]``      Every ``s_req`` handshake by opcode, refused requests included
-``FILTER_HIT``  Lookups of requests that are not refused and find their line.
-                The model looks every such request up once, in exact mode at
-                its turn and otherwise at its first message, and the filter
-                state of a line is exact in both modes (a request for a line
-                in the BIB waits until the BIB entry is freed, after its
-                snoop). So hits and misses are predicted one by one in every
-                test, and their sum is the number of requests not refused
-``FILTER_MISS`` The other lookups of those requests
-``SNOOP``       ``m_snp`` handshakes
-``BACK_INV``    In exact mode the victims the model predicts, otherwise the
-                snoops with IDs 64 to 79
-``DIRTY_RSP``   Responses with data and dirty that count as an answer: those
-                to a snoop that is outstanding from a target that has not
-                answered, including the ones logged as
-                ``ERR_SRSP_DIRTY_SHARED``
-``ECC_CORR``    Lookups that find an injected single-bit error
-``ECC_UNCORR``  Lookups that find an injected double-bit error
-==============  ==============================================================
+=================  ===========================================================
+Counter            What the model counts
+=================  ===========================================================
+``REQ[k]``         Every ``s_req`` handshake by opcode, refused requests
+                   included
+``FILTER_HIT``     Lookups of requests that are not refused and find their
+                   line. The model looks every such request up once, in exact
+                   mode at its turn and otherwise at its first message, and
+                   the filter state of a line is exact in both modes (a
+                   request for a line in the BIB waits until the BIB entry is
+                   freed, after its snoop). So hits and misses are predicted
+                   one by one in every test, and their sum is the number of
+                   requests not refused
+``FILTER_MISS``    The other lookups of those requests
+``SNOOP``          ``m_snp`` handshakes
+``BACK_INV``       In exact mode the victims the model predicts, otherwise the
+                   snoops with IDs 64 to 79
+``DIRTY_RSP``      Responses with data and dirty that count as an answer:
+                   those to a snoop that is outstanding from a target that has
+                   not answered, including the ones logged as
+                   ``ERR_SRSP_DIRTY_SHARED``
+``ECC_CORR``       Lookups that find an injected single-bit error
+``ECC_UNCORR``     Lookups that find an injected double-bit error
+=================  ===========================================================
 
 ``env.finish`` reads all fifteen counters over APB after the home node is
 idle and compares them with the model. A test that clears the counters on
