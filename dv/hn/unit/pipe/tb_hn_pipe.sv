@@ -1,4 +1,4 @@
-// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=2 --top-module tb_hn_pipe -Mdir build/hn_pipe_2 -o Vtb_hn_pipe rtl/atc_ram_1r1w.v rtl/atc_secded_enc.v rtl/atc_secded_dec.v rtl/atc_hn_decide.v rtl/atc_hn_pipe.v rtl/atc_hn_bib.v dv/hn/checkers/atc_hn_pipe_chk.sv dv/hn/checkers/atc_hn_bib_chk.sv dv/hn/unit/pipe/tb_hn_pipe.sv && build/hn_pipe_2/Vtb_hn_pipe +seed=1 +verilator+rand+reset+2
+// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=2 --top-module tb_hn_pipe -Mdir build/hn_pipe_2 -o Vtb_hn_pipe rtl/atc_ram_1r1w.v rtl/atc_secded_enc.v rtl/atc_secded_dec.v rtl/atc_quota_terms.v rtl/atc_fe_quota.v rtl/atc_hn_decide.v rtl/atc_hn_pipe.v rtl/atc_hn_bib.v dv/hn/checkers/atc_hn_pipe_chk.sv dv/hn/checkers/atc_hn_bib_chk.sv dv/hn/unit/pipe/tb_hn_pipe.sv && build/hn_pipe_2/Vtb_hn_pipe +seed=1 +verilator+rand+reset+2
 
 module tb_hn_pipe #(
     parameter SET_W = 2
@@ -50,6 +50,19 @@ module tb_hn_pipe #(
   logic             ecc_corr_valid;
   logic             err_valid;
   logic [     55:0] err_rec;
+  logic [     15:0] bib_may_take;
+  logic [      4:0] bib_free_count;
+  logic [     79:0] cfg_bib_reserve;
+  logic [     79:0] cfg_bib_max;
+  logic             resv_valid;
+  logic [      5:0] resv_idx;
+  logic [SET_W-1:0] resv_set;
+  logic             inj_single;
+  logic             inj_double;
+  logic [      3:0] inj_way;
+  logic             inj_used;
+  logic             ev_hit;
+  logic             ev_miss;
 
   atc_hn_pipe #(
       .SET_W(SET_W)
@@ -87,7 +100,18 @@ module tb_hn_pipe #(
       .snp_req_unique (snp_req_unique),
       .ecc_corr_valid (ecc_corr_valid),
       .err_valid      (err_valid),
-      .err_rec        (err_rec)
+      .err_rec        (err_rec),
+      .bib_may_take   (bib_may_take),
+      .bib_free_count (bib_free_count),
+      .resv_valid     (resv_valid),
+      .resv_idx       (resv_idx),
+      .resv_set       (resv_set),
+      .inj_single     (inj_single),
+      .inj_double     (inj_double),
+      .inj_way        (inj_way),
+      .inj_used       (inj_used),
+      .ev_hit         (ev_hit),
+      .ev_miss        (ev_miss)
   );
 
   // The BIB, driven by snoop and slice write models below
@@ -132,7 +156,11 @@ module tb_hn_pipe #(
       .wr_done_err   (wr_done_err),
       .free_valid    (free_valid),
       .free_idx      (free_idx),
-      .idle          (bib_idle)
+      .idle          (bib_idle),
+      .cfg_bib_reserve(cfg_bib_reserve),
+      .cfg_bib_max   (cfg_bib_max),
+      .may_take      (bib_may_take),
+      .free_count    (bib_free_count)
   );
 
   // A lookup as the testbench sees it, with what the tracker and the BIB
@@ -199,12 +227,22 @@ module tb_hn_pipe #(
   bit [3:0] prev_way;
   bit prev_victim_valid;
 
-  // Error planted in a filter word, seen by the next lookup of its set
-  bit ecc_pending;
-  bit ecc_double;
-  int ecc_set;
-  int ecc_way;
+  // Errors planted in a filter word, or injected through FILTER_INJECT, by
+  // set: seen by the next lookup of the set
+  bit ecc_pend[SETS];
+  bit ecc_dbl[SETS];
+  int ecc_way_of[SETS];
+  bit ecc_injected[SETS];
+  int ecc_at[SETS];
   int n_ecc = 0;
+
+  // Injection through the pipeline's port, armed in random cycles of a phase
+  int inj_pct = 0;
+  int n_inj = 0;
+  int n_inj_used = 0;
+  int n_inj_dist[3];
+  int n_inj_double = 0;
+  int n_ev = 0;
   bit [38:0] prev_victim_line;
   bit [3:0] prev_victim_idx;
 
@@ -226,6 +264,15 @@ module tb_hn_pipe #(
   int n_evict = 0;
   int n_hit = 0;
   int n_bib_write = 0;
+  int n_quota_park = 0;
+  int n_resv_set_park = 0;
+  int n_resv_full_park = 0;
+  int n_holder_evict = 0;
+  int resv_pct = 0;
+  int n_quota_checked = 0;
+
+  // BIB quota of the current phase, stable for this many cycles
+  int quota_stable = 0;
   int next_idx = 0;
 
   // Tracker and BIB answers from last-edge state
@@ -269,7 +316,7 @@ module tb_hn_pipe #(
     next_issue = '{default: 0};
     prev_valid = 0;
     prev_victim_valid = 0;
-    ecc_pending = 0;
+    for (int s = 0; s < SETS; s++) ecc_pend[s] = 0;
   endtask
 
   // One lookup in S3, from the rules of the filter alone
@@ -304,6 +351,10 @@ module tb_hn_pipe #(
     bit [15:0] new_pres;
     bit [38:0] victim_line = 0;
     bit [3:0] alloc_idx = bib_alloc_idx;
+    bit row_changed = 0;
+    bit resv_other;
+    bit ecc_here = ecc_pend[set];
+    bit exp_inj;
 
     if (prev_valid && prev_way_valid && prev_set == set) busy[prev_way] = 1;
     if (prev_valid && prev_set == set) n_same_set++;
@@ -322,10 +373,16 @@ module tb_hn_pipe #(
     p = hit ? f_pres[set][hw] : 16'(0);
     held_unique = hit && f_unique[set][hw];
 
-    // Outcome
+    // Outcome. While another lookup's entry holds the reservation, a lookup
+    // of its set waits whatever it needs, and so does one that needs a BIB
+    // entry.
+    resv_other = resv_valid && resv_idx != l.idx;
     out = OUT_ACTIVE;
     if (in_bib) begin
       out = OUT_PARK_BIB;
+    end else if (resv_other && resv_set == SET_W'(set)) begin
+      out = OUT_PARK_SET;
+      n_resv_set_park++;
     end else if (!hit && l.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
       alloc = 1;
       free_ways = 0;
@@ -339,8 +396,14 @@ module tb_hn_pipe #(
       if (victim < 0 && eligible != 0) victim = lowest(eligible);
       if (victim < 0 && free_ways != 0) victim = lowest(free_ways);
       if (victim < 0) out = OUT_PARK_SET;
-      else if (f_valid[set][victim] && bib_full) out = OUT_PARK_FULL;
-      else evict = f_valid[set][victim];
+      else if (f_valid[set][victim] && (bib_full || !bib_may_take[l.cls] || resv_other)) begin
+        out = OUT_PARK_FULL;
+        if (!bib_full && !bib_may_take[l.cls]) n_quota_park++;
+        if (!bib_full && bib_may_take[l.cls]) n_resv_full_park++;
+      end else begin
+        evict = f_valid[set][victim];
+        if (evict && resv_valid && !resv_other) n_holder_evict++;
+      end
     end
 
     // Snoop and filter entry of an active lookup
@@ -417,6 +480,10 @@ module tb_hn_pipe #(
         n_evict++;
       end
       if (alloc || hit) begin
+        row_changed = f_valid[set][way] != keep ||
+            f_unique[set][way] != (keep && new_unique) ||
+            f_pres[set][way] != (keep ? new_pres : 16'(0)) ||
+            f_tag[set][way] != (keep ? tag : '0);
         f_valid[set][way] = keep;
         f_unique[set][way] = keep && new_unique;
         f_pres[set][way] = keep ? new_pres : 16'(0);
@@ -500,23 +567,60 @@ module tb_hn_pipe #(
            l.cls
            ));
     end
-    if (ecc_pending && set == ecc_set) begin
-      if (ecc_corr_valid !== !ecc_double || err_valid !== ecc_double) begin
+    if (ecc_here) begin
+      if (ecc_corr_valid !== !ecc_dbl[set] || err_valid !== ecc_dbl[set]) begin
         fail($sformatf(
-             "lookup %0d: ECC events %b/%b, expected %b/%b",
+             "lookup %0d: ECC events %b/%b, expected %b/%b (%s %0d cycles before)",
              l.idx,
              ecc_corr_valid,
              err_valid,
-             !ecc_double,
-             ecc_double
+             !ecc_dbl[set],
+             ecc_dbl[set],
+             ecc_injected[set] ? "injected" : "planted",
+             cycle - ecc_at[set]
              ));
-      end else if (ecc_double && err_rec !== {ERR_FILTER_UNCORR, 5'd0, 8'(ecc_way), 39'(set)}) begin
+      end else if (ecc_dbl[set] &&
+                   err_rec !== {ERR_FILTER_UNCORR, 5'd0, 8'(ecc_way_of[set]), 39'(set)}) begin
         fail($sformatf("lookup %0d: error record %h", l.idx, err_rec));
       end
-      ecc_pending = 0;
-      n_ecc++;
+      ecc_pend[set] = 0;
+      if (ecc_injected[set]) begin
+        n_inj++;
+        n_inj_dist[cycle-ecc_at[set] > 2 ? 2 : cycle-ecc_at[set]-1]++;
+      end else begin
+        n_ecc++;
+      end
     end else if (err_valid !== 1'b0 || ecc_corr_valid !== 1'b0) begin
       fail("ECC event without a planted error");
+    end
+
+    // Counter events
+    if (ev_hit !== (out == OUT_ACTIVE && hit) || ev_miss !== (out == OUT_ACTIVE && !hit)) begin
+      fail($sformatf("lookup %0d: events hit %b miss %b, outcome %0d hit %b", l.idx, ev_hit,
+                     ev_miss, out, hit));
+    end
+    if (out == OUT_ACTIVE) n_ev++;
+
+    // The row is written when an entry changes or an error is written back,
+    // and the first such write after an arming takes the injected error
+    exp_inj = (inj_single || inj_double) && (row_changed || ecc_here);
+    if (inj_used !== exp_inj) begin
+      fail($sformatf("lookup %0d: injection %b, expected %b", l.idx, inj_used, exp_inj));
+    end
+    if (exp_inj) begin
+      ecc_pend[set] = 1;
+      ecc_dbl[set] = inj_double;
+      ecc_way_of[set] = inj_way;
+      ecc_injected[set] = 1;
+      ecc_at[set] = cycle;
+      n_inj_used++;
+      if (inj_double) begin
+        n_inj_double++;
+        f_valid[set][inj_way] = 0;
+        f_unique[set][inj_way] = 0;
+        f_pres[set][inj_way] = '0;
+        f_tag[set][inj_way] = '0;
+      end
     end
 
     // What the tracker and the BIB keep from it
@@ -571,6 +675,37 @@ module tb_hn_pipe #(
            "BIB full %b free %0d, expected %b/%0d", bib_full, bib_alloc_idx, exp_full, exp_alloc));
     end
     if (bib_idle !== exp_idle) fail("BIB idle wrong");
+
+    // Class quota of the entries, once the quota has settled
+    begin
+      int held[16];
+      int free_n = 16;
+      int unused = 0;
+      bit [15:0] exp_take;
+      for (int c = 0; c < 16; c++) held[c] = 0;
+      for (int k = 0; k < 16; k++) begin
+        if (bib[k].valid) begin
+          held[bib[k].cls]++;
+          free_n--;
+        end
+      end
+      for (int c = 0; c < 16; c++) begin
+        if (cfg_bib_reserve[c*5+:5] > held[c]) unused += cfg_bib_reserve[c*5+:5] - held[c];
+      end
+      for (int c = 0; c < 16; c++) begin
+        exp_take[c] = free_n > 0 && held[c] < cfg_bib_max[c*5+:5] &&
+            (held[c] < cfg_bib_reserve[c*5+:5] || free_n > unused);
+      end
+      if (bib_free_count !== 5'(free_n)) begin
+        fail($sformatf("BIB free count %0d, expected %0d", bib_free_count, free_n));
+      end
+      if (quota_stable >= 2) begin
+        n_quota_checked++;
+        if (bib_may_take !== exp_take) begin
+          fail($sformatf("BIB may_take %h, expected %h", bib_may_take, exp_take));
+        end
+      end
+    end
 
     // Write offer and free
     if (aw_valid) begin
@@ -704,8 +839,12 @@ module tb_hn_pipe #(
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    quota_stable <= quota_stable + 1;
     if (!rst_n) begin
       model_clear();
+      resv_valid <= 1'b0;
+      inj_single <= 1'b0;
+      inj_double <= 1'b0;
       snp_done_valid <= 1'b0;
       wr_done_valid <= 1'b0;
       aw_ready <= 1'b0;
@@ -720,6 +859,7 @@ module tb_hn_pipe #(
         lookups++;
       end else begin
         if (s3_valid !== 1'b0) fail("S3 result without a lookup");
+        if (inj_used !== 1'b0 || ev_hit !== 1'b0 || ev_miss !== 1'b0) fail("events without a lookup");
         prev_valid = 0;
         prev_victim_valid = 0;
       end
@@ -746,6 +886,50 @@ module tb_hn_pipe #(
       end
 
       bib_events();
+
+      // Reservation as the tracker would hold it: an entry of a lookup in
+      // flight, with its line's set, held for a while. The pipeline only
+      // compares the index and the set, so any holder will do.
+      if (resv_valid && $urandom_range(0, 99) < 4) begin
+        resv_valid <= 1'b0;
+      end else if (!resv_valid && $urandom_range(0, 99) < resv_pct) begin
+        lookup_t cand[$];
+        // Mostly a caching read, which may allocate and evict
+        if (st1.valid && st1.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE}) cand.push_back(st1);
+        if (st2.valid && st2.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE}) cand.push_back(st2);
+        if (cand.size() == 0 || $urandom_range(0, 3) == 0) begin
+          if (st1.valid) cand.push_back(st1);
+          if (st2.valid) cand.push_back(st2);
+          if (st3.valid) cand.push_back(st3);
+        end
+        if (cand.size() != 0) begin
+          lookup_t pick = cand[$urandom_range(0, cand.size() - 1)];
+          resv_valid <= 1'b1;
+          resv_idx <= pick.idx;
+          resv_set <= pick.laddr[SET_W-1:0];
+        end else begin
+          resv_valid <= 1'b1;
+          resv_idx <= 6'($urandom);
+          resv_set <= SET_W'($urandom);
+        end
+      end
+
+      // FILTER_INJECT as the registers keep it: cleared by its use, armed
+      // again at random
+      if (inj_used) begin
+        inj_single <= 1'b0;
+        inj_double <= 1'b0;
+      end else if (!inj_single && !inj_double && $urandom_range(0, 99) < inj_pct) begin
+        case ($urandom_range(0, 2))
+          0: inj_single <= 1'b1;
+          1: inj_double <= 1'b1;
+          default: begin
+            inj_single <= 1'b1;
+            inj_double <= 1'b1;
+          end
+        endcase
+        inj_way <= 4'($urandom);
+      end
 
       // Next issue, directed first
       if (!(iss_valid && !iss_ready)) begin
@@ -820,6 +1004,9 @@ module tb_hn_pipe #(
     lookup_t first;
     int b0;
     int b1;
+    int ecc_set;
+    int ecc_way;
+    bit ecc_double;
     for (int n = 0; n < count; n++) begin
       drain();
       ecc_set = $urandom_range(0, SETS - 1);
@@ -836,7 +1023,11 @@ module tb_hn_pipe #(
         f_pres[ecc_set][ecc_way] = '0;
         f_tag[ecc_set][ecc_way] = '0;
       end
-      ecc_pending = 1;
+      ecc_pend[ecc_set] = 1;
+      ecc_dbl[ecc_set] = ecc_double;
+      ecc_way_of[ecc_set] = ecc_way;
+      ecc_injected[ecc_set] = 0;
+      ecc_at[ecc_set] = cycle;
 
       // Two lookups of the set: the first sees the error, the second not,
       // also when it follows right behind the write-back
@@ -854,7 +1045,7 @@ module tb_hn_pipe #(
         if (n % 4 < 2) drain();
       end
       drain();
-      if (ecc_pending) fail("planted filter error not seen");
+      if (ecc_pend[ecc_set]) fail("planted filter error not seen");
     end
   endtask
 
@@ -905,12 +1096,40 @@ module tb_hn_pipe #(
     drain();
   endtask
 
+  // BIB quota: the reset values, or random legal values with small
+  // maximums and a few reserves
+  task automatic set_quota(bit random_quota);
+    int sum = 0;
+    #1;
+    for (int c = 0; c < 16; c++) begin
+      int mx = 16;
+      int rs = 0;
+      if (random_quota) begin
+        mx = $urandom_range(0, 2) == 0 ? 16 : $urandom_range(1, 4);
+        rs = $urandom_range(0, 3) == 0 ? $urandom_range(0, mx < 4 ? mx : 4) : 0;
+        if (sum + rs > 15) rs = 0;
+      end
+      sum += rs;
+      cfg_bib_max[c*5+:5] = 5'(mx);
+      cfg_bib_reserve[c*5+:5] = 5'(rs);
+    end
+    quota_stable = 0;
+  endtask
+
   int seed;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     iss_valid = 1'b0;
+    resv_valid = 1'b0;
+    resv_idx = '0;
+    resv_set = '0;
+    inj_single = 1'b0;
+    inj_double = 1'b0;
+    inj_way = '0;
+    for (int k = 0; k < 3; k++) n_inj_dist[k] = 0;
+    set_quota(0);
 
     do_reset();
 
@@ -923,6 +1142,36 @@ module tb_hn_pipe #(
     victim_back_to_back();
     ecc_errors(40);
 
+    // Injected errors, looked up right behind the injecting lookup, two
+    // behind and later: one hot set, then all sets
+    inj_pct = 20;
+    hot_sets = 1;
+    active_hold = 6;
+    bib_hold = 10;
+    run(3000);
+    hot_sets = SETS;
+    run(2000);
+    inj_pct = 0;
+    repeat (2) @(posedge clk);
+    if (inj_single || inj_double) begin
+      // Armed at the end: a lookup that writes uses it
+      hot_sets = 1;
+      traffic = 1;
+      while (inj_single || inj_double) @(posedge clk);
+      drain();
+    end
+    for (int s = 0; s < SETS; s++) begin
+      if (ecc_pend[s]) begin
+        lookup_t l = random_lookup();
+        l.laddr[SET_W-1:0] = SET_W'(s);
+        l.valid = 1;
+        directed.push_back(l);
+        drain();
+        if (ecc_pend[s]) fail("injected filter error not seen");
+      end
+    end
+    hot_sets = 1;
+
     // Every way busy and a full BIB
     active_hold = 400;
     bib_hold = 300;
@@ -931,6 +1180,27 @@ module tb_hn_pipe #(
     active_hold = 4;
     bib_hold = 1000;
     run(2500);
+
+    // Class quotas of the BIB, with the BIB filling and draining
+    for (int k = 0; k < 4; k++) begin
+      set_quota(1);
+      active_hold = 4;
+      bib_hold = 60;
+      run(1200);
+    end
+    set_quota(0);
+
+    // A reservation held now and then, over a few sets, with a busy BIB
+    resv_pct = 10;
+    hot_sets = SETS;
+    active_hold = 8;
+    bib_hold = 40;
+    run(3000);
+    hot_sets = 1;
+    run(1500);
+    resv_pct = 0;
+    @(posedge clk);
+    #1 resv_valid = 1'b0;
 
     // Several sets, mid-traffic reset
     hot_sets = SETS;
@@ -942,9 +1212,13 @@ module tb_hn_pipe #(
     run(3000);
 
     if (n_same_set == 0 || n_victim_park == 0 || n_bib_park == 0 || n_park_set == 0 ||
-        n_park_full == 0 || n_evict == 0 || n_hit == 0 || n_bib_write == 0 || n_ecc != 40) begin
+        n_park_full == 0 || n_evict == 0 || n_hit == 0 || n_bib_write == 0 || n_ecc != 40 ||
+        n_quota_park == 0 || n_quota_checked == 0 || n_inj_used == 0 || n_inj_double == 0 ||
+        n_inj_used == n_inj_double || n_inj_dist[0] == 0 || n_inj_dist[1] == 0 ||
+        n_inj_dist[2] == 0 || n_ev == 0 || n_resv_set_park == 0 || n_resv_full_park == 0 ||
+        n_holder_evict == 0) begin
       fail($sformatf(
-           "case not reached: same set %0d, victim park %0d, BIB park %0d, set park %0d, full park %0d, evict %0d, hit %0d, BIB write %0d",
+           "case not reached: same set %0d, victim park %0d, BIB park %0d, set park %0d, full park %0d, evict %0d, hit %0d, BIB write %0d, quota park %0d, injections %0d (%0d double) seen %0d/%0d/%0d cycles after, reservation parks %0d/%0d, holder evictions %0d",
            n_same_set,
            n_victim_park,
            n_bib_park,
@@ -952,14 +1226,24 @@ module tb_hn_pipe #(
            n_park_full,
            n_evict,
            n_hit,
-           n_bib_write
+           n_bib_write,
+           n_quota_park,
+           n_inj_used,
+           n_inj_double,
+           n_inj_dist[0],
+           n_inj_dist[1],
+           n_inj_dist[2],
+           n_resv_set_park,
+           n_resv_full_park,
+           n_holder_evict
            ));
     end
     if (errors != 0 || lookups == 0) $fatal(1, "FAIL: %0d errors, seed %0d", errors, seed);
     $display(
-        "PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks, %0d BIB writes, %0d planted ECC errors",
-        seed, lookups, n_same_set, n_victim_park, n_evict, n_park_set, n_park_full, n_bib_write,
-        n_ecc);
+        "PASS: seed %0d, %0d lookups, %0d back-to-back on a set, %0d victim parks, %0d evictions, %0d set parks, %0d full parks (%0d by the quota), %0d BIB writes, %0d planted ECC errors, %0d injected (%0d double) and seen 1/2/more cycles after %0d/%0d/%0d, reservation set/BIB parks %0d/%0d, holder evictions %0d",
+        seed, lookups, n_same_set, n_victim_park, n_evict, n_park_set, n_park_full, n_quota_park,
+        n_bib_write, n_ecc, n_inj_used, n_inj_double, n_inj_dist[0], n_inj_dist[1],
+        n_inj_dist[2], n_resv_set_park, n_resv_full_park, n_holder_evict);
     $finish;
   end
 
