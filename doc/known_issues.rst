@@ -143,7 +143,8 @@ Home node
 ---------
 
 The home node's tests all pass, in Verilator and in the event simulator, so
-none of them is listed as a failing test.
+none of them is listed as a failing test. Every test ends by comparing the
+event counters with the reference model.
 
 Features not built yet:
 
@@ -151,10 +152,6 @@ Features not built yet:
   BIB cap. Every room bit is equal, and any class may fill the tracker and
   the BIB. The H4 test (``hn_compack_wb_buffer``) therefore fills the
   tracker instead of setting class maxima of 1 and 2.
-* Filter error injection through registers, and the event counters
-  (requests by type, filter hits and misses, snoops, back-invalidations,
-  dirty responses). The filter's SECDED correction and the uncorrectable
-  way are exercised only by the filter pipeline's unit testbench.
 * A top-level test of ``ERR_SRSP_DIRTY_TWICE``. Every snoop of a unique
   line has one target, so the ports cannot produce a second dirty response
   that counts, and only the snoop unit's testbench exercises it. The other
@@ -172,10 +169,9 @@ Weaknesses:
   bound on its wait (design review H8). A later request of another line
   can take the way or entry its wake-up was for, and with adverse timing
   this can repeat. The specification says so. No test shows it.
-* The memory manager logs slice errors through a queue of four. If read and
-  write errors arrive together in more than about three cycles running,
-  further errors are neither logged nor counted, where the specification
-  counts every error.
+* Filter errors are injected only with one request at a time, so no test
+  plants one under random traffic or in a set that a waiting request looks
+  up again. Counter saturation at 0xFFFFFFFF is not reached by any test.
 * Synthesis warns that eight reads of 80-entry arrays (four in the snoop
   unit, two each in the memory manager and the data buffer, five of them
   also in ``make elab``) take a 7-bit index that could pass the last entry.
