@@ -175,16 +175,16 @@ a test that moved. We have not traced which.
 Home node results
 ~~~~~~~~~~~~~~~~~
 
-Measured with ``make coverage-hn JOBS=4`` at commit 720d93e, on an
-eight-core machine shared with other jobs, after the intake's class quotas,
-the new registers, the BIB class quota, filter error injection and the
-reservation were merged. The 26 tests of the ``SET_W`` 2 build passed, and
-the two full-size tests were skipped. The build took 10.2 minutes of wall
-time beside the slice's tests and the tests 52 seconds (at most 21 seconds
-for one test), 12.6 processor minutes in all. On CI's two cores we expect
-the home node to add about six minutes to the target, which has not been run
-on a two-core machine. The slice's figures in the same tree are those of
-the table above, with all 49 of its points hit.
+Measured with ``make coverage-hn JOBS=6`` at commit 2637014, on an
+eight-core machine shared with other jobs, with the intake's class quotas,
+the new registers, the BIB class quota, filter error injection, the
+reservation and the register and error tests merged. The 33 tests of the
+``SET_W`` 2 build passed, and the two full-size tests were skipped. The
+build took 3.2 minutes of wall time and the tests 61 seconds, 10.7
+processor minutes in all. On CI's two cores we expect the home node to add
+about six minutes to the target, which has not been run on a two-core
+machine. The slice's figures, measured at commit 720d93e, are those of the
+table above, with all 49 of its points hit.
 
 ==========================  ===============  ===============
 File                        Lines            Branches
@@ -200,10 +200,10 @@ atc_hn_snoop.v              45/45            42/42
 atc_hn_memif.v              52/52            77/78
 atc_hn_cmp.v                15/15            16/16
 atc_hn_dbuf.v               22/22            10/10
-atc_hn_regs_counters.v      20/20            7/8
-atc_hn_regs.v               61/82            19/22
+atc_hn_regs_counters.v      20/20            8/8
+atc_hn_regs.v               82/82            22/22
 atc_hn.v                    no               code
-Total                       716/739 96.9%    301/306 98.4%
+Total                       737/739 99.7%    305/306 99.7%
 ==========================  ===============  ===============
 
 Everything that no test reaches can be reached, and each needs a test.
@@ -217,19 +217,11 @@ Where                         What reaches it
 ``atc_hn_memif.v``, the AW    A write of BIB entry 15 (slot 79) that waits in
 pointer wrap after slot 79    the write table because AWREADY or its class's
                               room bit is low, so again a full BIB
-``atc_hn_regs.v``, reads and  APB reads of ``FILTER_INJECT``, ``ECC_UNCORR``,
-writes of the new registers   the event counters, ``TRK_QUOTA`` and
-                              ``BIB_QUOTA``, writes to the counters and the
-                              quotas (a refused quota write among them), a
-                              write to ``FILTER_INJECT``, and a read of an
-                              undefined address such as 0x008
-``atc_hn_regs_counters.v``,   A write that clears an event counter
-the clearing write
 ============================  ===================================================
 
-Of the 105 cover points, 79 were hit, the reservation taken after a wait
+Of the 105 cover points, 81 were hit, the reservation taken after a wait
 for a way and the holder served with a way and with a BIB entry among them.
-All 26 missed points need tests.
+All 24 missed points need tests.
 
 =====================================  =======================================
 Missed point                           What reaches it
@@ -251,11 +243,6 @@ Missed point                           What reaches it
 ``cov_resv_holds_set``                 while the reservation is held, for a
                                        BIB entry while one is free, and in
                                        the holder's set
-``cov_slice_write_error_dirty_read``   A ReadShared of a line that another
-                                       node holds in M, with SLVERR on the
-                                       write of the dirty data
-``cov_slice_write_error_bib``          A back-invalidation of a dirty victim,
-                                       with SLVERR on the BIB entry's write
 Upgrade on Unique of the requester     An Upgrade looked up while the filter
 (decision table cell)                  holds its line as Unique of the
                                        requester

@@ -131,7 +131,7 @@ are in `sw/atc_hn_regs.h`.
 | Per-class tracker quotas and room bits, per-class BIB cap | not built (every room bit is equal) |
 | Filter error injection, event counters | not built |
 | Synthesis of the full-size home node | done |
-| Line, branch and cover point coverage of the home node | measured, 26 of 105 cover points missed (`doc/signoff.rst`) |
+| Line, branch and cover point coverage of the home node | measured, 24 of 105 cover points missed (`doc/signoff.rst`) |
 | Layout, equivalence, proofs of the home node; the slice behind it in a test | not done |
 
 | Figure | Target | Measured | Make target |
@@ -142,7 +142,7 @@ are in `sw/atc_hn_regs.h`.
 | Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +76.9 ps (filter RAM read through SECDED correction and tag compare to `s3_hit`) | `make synth-hn` |
 | Worst setup slack before buffering, same run | | -494.4 ps (slice room bits through the write slot pick to the data buffer read) | `make synth-hn` |
 | Cells and area, full size | | 380,524 cells (73,617 registers, 304 register file macros), 124,237 um2 (69,714 um2 of it macros) | `make synth-hn` |
-| Home node RTL line and branch coverage over its test list (`SET_W` 2) | at least 90%, every cover point | 96.9% lines, 98.4% branches, 79 of 105 cover points | `make coverage` |
+| Home node RTL line and branch coverage over its test list (`SET_W` 2) | at least 90%, every cover point | 99.7% lines, 99.7% branches, 81 of 105 cover points | `make coverage` |
 
 The three test figures were measured on the two-bit filter build
 (`SET_W` 2), in Verilator and in the event simulator, with the same result.
