@@ -434,8 +434,9 @@ also holds the reservation: a holder flag, the holder's entry as a one-hot
 vector and as ``resv_idx``, and its set ``resv_set``, all registered.
 
 * Release. An S3 result of the holder that ends its wait (active, or parked
-  on its line's BIB entry, which cannot happen while it heads its line)
-  clears the holder flag at the end of that cycle, ``R``.
+  on its line's BIB entry, when its line was evicted while it waited)
+  clears the holder flag at the end of that cycle, ``R``. The holder then
+  waits for that BIB entry like any ``OUT_PARK_BIB`` entry.
 * Assignment. In a cycle with no holder, the waits after that cycle's S3
   result are the candidates, and the one with no older candidate in the age
   matrix is the holder from the next cycle on. A release in cycle ``R``

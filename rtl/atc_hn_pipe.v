@@ -238,6 +238,7 @@ module atc_hn_pipe #(
   wire s2_fwd_nru;
   reg [ENTRIES_W-1:0] ram_row;
   reg [HN_WAYS-1:0] fwd_bad;
+  reg [HN_WAYS-1:0] inj_double_way;
   reg [ENTRIES_W-1:0] s2_row;
   reg [HN_WAYS-1:0] s2_hit;
 
@@ -383,7 +384,7 @@ module atc_hn_pipe #(
       ram_row[w*ENTRY_W+:ENTRY_W] = dec_uncorr[w] ? {ENTRY_W{1'b0}} : dec_data[w][ENTRY_W-1:0];
       fwd_bad[w] = fwd_inj_reg && fwd_inj_double_reg && fwd_inj_way_reg == w[HN_WAY_W-1:0];
     end
-    s2_row = s2_fwd ? (fwd_row_reg & ~way_mask(fwd_bad)) : ram_row;
+    s2_row = s2_fwd ? fwd_row_reg : ram_row;
     for (w = 0; w < HN_WAYS; w = w + 1) begin
       s2_hit[w] = s2_row[w*ENTRY_W+VALID_BIT] && s2_row[w*ENTRY_W+:TAG_W] == s2_tag;
     end
@@ -545,6 +546,8 @@ module atc_hn_pipe #(
     inj_flip  = {HN_ROW_W{1'b0}};
     inj_flip[inj_way*HN_CODE_W+0] = inj_apply;
     inj_flip[inj_way*HN_CODE_W+1] = inj_apply && inj_double;
+    inj_double_way = {HN_WAYS{1'b0}};
+    inj_double_way[inj_way] = inj_double;
 
     nru_new = nru_c;
     if (touch && dec_nru_touch) begin
@@ -635,7 +638,10 @@ module atc_hn_pipe #(
     fwd_valid_next = filt_wr_en && init_done_reg;
     fwd_nru_valid_next = nru_wr_en && init_done_reg;
     fwd_set_next = s3_set;
-    fwd_row_next = row_new;
+    // A way stored uncorrectable is forwarded as invalid. When the row is
+    // written with injection armed, the injection is applied, so the armed
+    // fields alone select the way, off the late write enable.
+    fwd_row_next = row_new & ~way_mask(inj_double_way);
     fwd_nru_next = nru_new;
     fwd_patch_next = {HN_WAYS{1'b0}};
     fwd_patch_next[way] = touch;

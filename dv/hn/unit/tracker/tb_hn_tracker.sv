@@ -285,6 +285,7 @@ module tb_hn_tracker #(
   int issue_order_bad;
   int cov_assign;
   int cov_release;
+  int cov_release_bib;
   int cov_assign_parked;
   int cov_assign_flight;
   int cov_release_wakes;
@@ -493,7 +494,8 @@ module tb_hn_tracker #(
     end
     roll = $urandom_range(99);
     if (roll < p_park_bib) begin
-      if (b >= 0 && !holder) begin
+      // The holder's line too may have been evicted while it waited
+      if (b >= 0) begin
         r.out = OUT_PARK_BIB;
         r.bib = b;
       end
@@ -784,6 +786,7 @@ module tb_hn_tracker #(
     end
     if (res_release) begin
       cov_release++;
+      if (s3_out == OUT_PARK_BIB) cov_release_bib++;
       if (s3_out == OUT_ACTIVE && holder_parked_set) cov_holder_way_after_park++;
       if (s3_out == OUT_ACTIVE && holder_parked_full) cov_holder_bib_after_park++;
       for (int i = 0; i < N; i++) if (parked_at_start[i] && m_wres[i]) cov_release_wakes++;
@@ -1247,8 +1250,9 @@ module tb_hn_tracker #(
              cov_grant_m);
     $display("retire held by m_cmp %0d back-to-back m_cmp %0d", cov_cmp_held, cov_cmp_b2b);
     $display(
-        "reservation: given %0d (parked %0d, in flight %0d) released %0d waking %0d, others held back %0d, holder parks set %0d full %0d, then served %0d/%0d",
-        cov_assign, cov_assign_parked, cov_assign_flight, cov_release, cov_release_wakes,
+        "reservation: given %0d (parked %0d, in flight %0d) released %0d (on the line's BIB entry %0d) waking %0d, others held back %0d, holder parks set %0d full %0d, then served %0d/%0d",
+        cov_assign, cov_assign_parked, cov_assign_flight, cov_release, cov_release_bib,
+        cov_release_wakes,
         cov_held_parks, cov_holder_set_park, cov_holder_full_park, cov_holder_way_after_park,
         cov_holder_bib_after_park);
     need(cov_issue > 0 && cov_retire > 0, "issue and retire");
@@ -1287,6 +1291,7 @@ module tb_hn_tracker #(
              "reservation given to an entry in flight, and never to a parked one");
         need(cov_release_wakes > 0 && cov_held_parks > 0,
              "other entries held back and woken by the release");
+        need(cov_release_bib > 0, "release on a wait for the holder's line in the BIB");
         if (test_name == "resv") begin
           need(cov_holder_set_park > 0 && cov_holder_way_after_park > 0,
                "holder parked for a way and then served");
