@@ -142,8 +142,18 @@ Weaknesses
 Home node
 ---------
 
-The home node's tests all pass, in Verilator and in the event simulator, so
-none of them is listed as a failing test.
+The tests below fail because the RTL does not have the features they test
+yet. Every other home node test passes, in Verilator and in the event
+simulator.
+
+* ``hn_room_quota``: TRK_QUOTA writes are refused with PSLVERR, and every room bit is equal
+* ``hn_room_ignored``: TRK_QUOTA writes are refused with PSLVERR, and every room bit is equal
+* ``hn_isolation``: TRK_QUOTA and BIB_QUOTA writes are refused with PSLVERR
+* ``hn_bib_quota``: BIB_QUOTA writes are refused with PSLVERR
+* ``hn_bounded_wait.bib``: there is no reservation, so the waiting request waits three BIB frees while the stream's younger requests take 14 to 22 entries (bound one free)
+* ``hn_bounded_wait.set``: there is no reservation, so the waiting request waits three retires in its set while requests served ahead of it take the way (bound one retire)
+* ``hn_bounded_wait.quota``: BIB_QUOTA writes are refused with PSLVERR
+* ``hn_compack_wb_buffer.class_max``: TRK_QUOTA writes are refused with PSLVERR
 
 Features not built yet:
 
@@ -171,7 +181,8 @@ Weaknesses:
 * A request that waits for a way of a busy set or for a BIB entry has no
   bound on its wait (design review H8). A later request of another line
   can take the way or entry its wake-up was for, and with adverse timing
-  this can repeat. The specification says so. No test shows it.
+  this can repeat. ``hn_bounded_wait.bib`` and ``hn_bounded_wait.set``
+  show it.
 * The memory manager logs slice errors through a queue of four. If read and
   write errors arrive together in more than about three cycles running,
   further errors are neither logged nor counted, where the specification

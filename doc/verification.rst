@@ -900,8 +900,11 @@ Non-caching requester  Nodes 16 to 31. ReadOnce, and WriteUnique with
 Interconnect           Presents one request at a time, taken round-robin
                        from the nodes' queues and held until its handshake.
                        A node can be held back (``hold_node``) so that its
-                       request arrives after others. Snoop responses are
-                       returned in random order, ``m_snp_ready`` and
+                       request arrives after others. With ``follow_room``
+                       it presents a request only in a cycle in which its
+                       class's room bit is high, taking the classes in
+                       turn. Snoop responses are returned in random order,
+                       and can be held per node or per snoop ID, ``m_snp_ready`` and
                        ``m_cmp_ready`` are random at a set percentage, and
                        CompAcks are returned in order. It checks that
                        every completion of a line comes in arrival order,
@@ -1001,8 +1004,9 @@ Checker                 What it checks
 ``atc_hn_regs_chk``     APB4 rules and a register model that predicts every
                         read, refusal and ``irq``
 ``atc_hn_ports_chk``    Valid held with stable fields until ready on every
-                        port, message fields, room bits all equal, the room
-                        promise, reset and the readies after the init sweep,
+                        port, message fields, the room promise, ARVALID and
+                        AWVALID raised only with their class's room bit,
+                        reset and the readies after the init sweep,
                         requests open per node and transaction ID, CompAcks
                         owed per home ID
 ======================  =====================================================
@@ -1122,6 +1126,64 @@ hn_protocol_errors            Exact mode. Snoop responses with no snoop
                               dropped. Each case checks ERR_INFO, ERR_ADDR,
                               ERR_COUNT and IRQ_STATUS, the touched request's
                               completion and data, and a later request
+hn_room_quota                 Tracker quotas on four classes (reserves 4, 2,
+                              1 and 10, maxima 8, 64, 3 and 20) under random
+                              traffic, presented only with the class's room
+                              bit high. Every cycle each room bit is
+                              checked against the quota rule on the entries
+                              the model holds, no class holds more than its
+                              MAX and ``s_req_ready`` never falls. A class
+                              at its MAX, one refused by the shared pool and
+                              one entering by its reserve alone must all be
+                              seen
+hn_room_ignored               The example under Acceptance and room: class 3
+                              at a MAX of 4, a fifth request waits and clears
+                              every room bit, class 5 of another line passes
+                              it at normal latency, a sixth stalls the
+                              channel until a class 3 CompAck, and a class 5
+                              request of the waiting line may not pass
+hn_slice_room                 One class's ``m_axi_arroom`` and
+                              ``m_axi_awroom`` bits low for 1,500 cycles:
+                              no ARVALID or AWVALID of that class, its
+                              requests wait inside, and another class's
+                              reads (at most 8 cycles added) and writes keep
+                              the latency they had before
+hn_isolation                  The isolation figure. A ReadUnique streamer at
+                              MAX 32 evicting into a full filter, and a
+                              protected class (tracker reserve 8, BIB
+                              reserve 2) reading Shared lines one in four
+                              cycles, both following the room bits. The
+                              same protected arrivals run alone first. The
+                              p99 from ``s_req`` to ``m_cmp`` must be at
+                              most 36 cycles and the completions in 20,000
+                              cycles as many as alone
+hn_bib_quota                  Class 3 at a BIB MAX of 3 waits while class 5
+                              has allocated, then holds the reservation so
+                              that class 5's next eviction waits too and a
+                              ReadOnce that needs no entry goes on. With 2
+                              entries reserved for class 7, class 3 stops at
+                              14, and class 7 takes both reserved entries
+                              after the holder is served
+hn_bounded_wait.bib           Design review H8 with the BIB full: an
+                              allocation waits while another class presents
+                              an allocation every cycle around each BIB
+                              free. The waiting request must take the first
+                              free entry, three rounds
+hn_bounded_wait.set           The same with every way of the set busy and a
+                              ReadOnce queued behind the line that retires:
+                              the waiting request must take the first way
+                              that frees
+hn_bounded_wait.quota         Design review H12: classes 2 and 4 at BIB
+                              maxima of 4 and 3 and a reserve of 9 unused.
+                              A class 4 free goes to nobody, and the next
+                              class 2 free goes to the waiting class 2
+                              request ahead of both classes' streams
+hn_compack_wb_buffer.class_max
+                              Design review H4 with tracker maxima of 1 and
+                              2 for the two classes in use, requests that
+                              ignore the room bits, and no class over its
+                              MAX beyond the two that the holding buffer
+                              takes
 ============================  ================================================
 
 Every request other than a WriteUnique carries random strobes, and every
@@ -1131,8 +1193,19 @@ checking that the error log, the interrupt status and the ECC count are
 clear, after the error tests have cleared what they logged.
 
 The performance tests print their figure on a line that starts with
-``FIGURE``. ``hn_victim_b2b`` and ``hn_perf_alloc`` need the ``SET_W`` 2
-build.
+``FIGURE``, and the bounded-wait tests print each round's wait in frees or
+retires and in cycles the same way. ``hn_victim_b2b``, ``hn_perf_alloc``,
+``hn_isolation``, ``hn_bib_quota`` and the bounded-wait tests need the
+``SET_W`` 2 build.
+
+The room check of ``hn_room_quota`` works from the model's entries, which
+end at the transaction's last port event, while the tracker keeps an entry
+until the cycle after its retire. An entry that ended within the last four
+cycles (``+ROOM_SLACK``) is counted both ways, and a room bit is checked
+only in the cycles where both counts give the same answer. The test prints
+how many bits were checked high, low and by a reserve alone, and how many
+were left undecided. ``hn_isolation`` runs 40,000 cycles and is the longest
+home node test (about 100 s of CPU in Verilator).
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~

@@ -81,6 +81,8 @@ module atc_hn_ports_chk #(
     input logic         m_axi_bready,
     input logic [  7:0] m_axi_bid,
     input logic [  1:0] m_axi_bresp,
+    input logic [ 15:0] m_axi_arroom,
+    input logic [ 15:0] m_axi_awroom,
     input logic         s_apb_pready
 );
 
@@ -172,9 +174,6 @@ module atc_hn_ports_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (m_axi_awvalid |-> m_axi_awid < 8'd80) and (m_snp_valid |-> m_snp_id < 7'd80));
 
-  // Room bits are all equal in this release
-  a_room_equal :
-  assert property (@(posedge clk) disable iff (!rst_n) s_req_room == 16'h0000 || s_req_room == 16'hFFFF);
   a_w_last :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wlast);
   a_valid_known :
@@ -194,6 +193,23 @@ module atc_hn_ports_chk #(
   a_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     room_live && s_req_valid && room_last[s_req_cls] |-> s_req_ready);
+
+  // A slice access is first presented only while its class has room at the
+  // slice, and then held to its handshake whatever the room bit does
+  logic ar_holding;
+  logic aw_holding;
+
+  always_ff @(posedge clk) begin
+    ar_holding <= rst_n && m_axi_arvalid && !m_axi_arready;
+    aw_holding <= rst_n && m_axi_awvalid && !m_axi_awready;
+  end
+
+  a_ar_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !ar_holding |-> m_axi_arroom[m_axi_aruser]);
+  a_aw_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !aw_holding |-> m_axi_awroom[m_axi_awuser]);
 
   // Reset, init sweep, and the readies that stay high afterwards
   int unsigned since_reset = 0;

@@ -346,6 +346,13 @@ package atc_hn_ref_pkg;
       return lines[addr[47:9]].held[node];
     endfunction
 
+    // Requests per class from their handshake to their retire, refused ones
+    // included, as the tracker quota counts them
+    function void entries_by_class(output int count[16]);
+      foreach (count[c]) count[c] = 0;
+      foreach (by_key[key]) count[by_key[key].cls & 15]++;
+    endfunction
+
     // True when nothing is in flight
     function bit idle();
       return by_key.num() == 0 && bibs.num() == 0 && reads.num() == 0 && writes.num() == 0 &&

@@ -49,10 +49,14 @@ class atc_hn_env;
   int req_spacing;
   bit park_acks;
   bit hold_srsp_node[HN_CNODES];
+  bit hold_srsp_id[HN_SLOTS];
+  // Present a request only while its class's room bit is high, classes in turn
+  bit follow_room;
 
   // Interconnect state
   atc_hn_request req_cur;
   int req_next;
+  int cls_next;
   atc_hn_response srsp_q[$];
   atc_hn_response srsp_cur;
   int ack_q[$];
@@ -237,7 +241,9 @@ class atc_hn_env;
 
   // Drive the testbench side for the coming clock edge
   function void drive();
-    if (req_cur == null && !chance(req_gap_pct) && cycle - last_req_cycle >= req_spacing) begin
+    if (req_cur == null && follow_room && cycle - last_req_cycle >= req_spacing)
+      req_cur = pick_with_room();
+    else if (req_cur == null && !chance(req_gap_pct) && cycle - last_req_cycle >= req_spacing) begin
       for (int k = 0; k < HN_NODES; k++) begin
         int n = (req_next + k) % HN_NODES;
         if (!hold_node[n] && nodes[n].out_q.size() != 0) begin
@@ -263,7 +269,8 @@ class atc_hn_env;
 
     if (srsp_cur == null && srsp_q.size() != 0) begin
       int ready_list[$];
-      foreach (srsp_q[i]) if (!hold_srsp_node[srsp_q[i].src]) ready_list.push_back(i);
+      foreach (srsp_q[i])
+        if (!hold_srsp_node[srsp_q[i].src] && !hold_srsp_id[srsp_q[i].id]) ready_list.push_back(i);
       if (ready_list.size() != 0) begin
         int pick = ready_list[$urandom_range(ready_list.size() - 1)];
         srsp_cur = srsp_q[pick];
@@ -285,6 +292,24 @@ class atc_hn_env;
     if (ack_cur >= 0) vif.s_ack_home_id = 6'(ack_cur);
 
     mem.drive();
+  endfunction
+
+  // The next class in turn whose room bit is high, and within it the next node
+  // in turn whose oldest request is of that class. The room bits are read
+  // after the falling edge, where they hold this cycle's value.
+  function atc_hn_request pick_with_room();
+    for (int k = 0; k < HN_CLASSES; k++) begin
+      int c = (cls_next + k) % HN_CLASSES;
+      if (!vif.s_req_room[c]) continue;
+      for (int j = 0; j < HN_NODES; j++) begin
+        int n = (req_next + j) % HN_NODES;
+        if (hold_node[n] || nodes[n].out_q.size() == 0 || nodes[n].out_q[0].cls != c) continue;
+        req_next = (n + 1) % HN_NODES;
+        cls_next = (c + 1) % HN_CLASSES;
+        return nodes[n].out_q.pop_front();
+      end
+    end
+    return null;
   endfunction
 
   function atc_hn_seen seen(int op, bit [47:0] addr);
@@ -597,6 +622,7 @@ class atc_hn_env;
     ack_cur = -1;
     parked_acks.delete();
     foreach (snp_pending[i]) snp_pending[i] = '0;
+    foreach (hold_srsp_id[i]) hold_srsp_id[i] = 0;
     line_q.delete();
     line_ack.delete();
     ack_line.delete();

@@ -7,6 +7,7 @@ module tb_hn #(
   import atc_hn_tb_tests_pkg::*;
   import atc_hn_tb_cex_tests_pkg::*;
   import atc_hn_tb_perr_tests_pkg::*;
+  import atc_hn_tb_quota_tests_pkg::*;
 
   logic clk = 1'b0;
 
@@ -114,7 +115,7 @@ module tb_hn #(
   always_comb dut.u_ports_chk.crafted_acks = bus.crafted_acks;
 
   atc_hn_env env;
-  atc_hn_perr_tests tests;
+  atc_hn_quota_tests tests;
 
   initial begin
     string name;
