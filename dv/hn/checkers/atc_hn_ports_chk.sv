@@ -194,6 +194,10 @@ module atc_hn_ports_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     room_live && s_req_valid && room_last[s_req_cls] |-> s_req_ready);
 
+  // READY low means two requests wait in the holding buffer, and then no class has room
+  a_room_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) !s_req_ready |-> s_req_room == 16'h0000);
+
   // A slice access is first presented only while its class has room at the
   // slice, and then held to its handshake whatever the room bit does
   logic ar_holding;
@@ -230,6 +234,9 @@ module atc_hn_ports_chk #(
       since_reset <= since_reset + 1;
       if (any_fire && since_reset < (1 << SET_W))
         $error("ports: transfer %0d cycles after reset, before the filter's init sweep can end",
+               since_reset);
+      if (s_req_room != 0 && since_reset < (1 << SET_W))
+        $error("ports: room bits high %0d cycles after reset, before the filter's init sweep can end",
                since_reset);
       if (req_fire) init_seen <= 1'b1;
       if (init_seen && !(s_srsp_ready && s_ack_ready && m_axi_rready && m_axi_bready))
