@@ -1004,8 +1004,10 @@ Checker                 What it checks
 ``atc_hn_regs_chk``     APB4 rules and a register model that predicts every
                         read, refusal and ``irq``
 ``atc_hn_ports_chk``    Valid held with stable fields until ready on every
-                        port, message fields, the room promise, ARVALID and
-                        AWVALID raised only with their class's room bit,
+                        port, message fields, the room promise, no room
+                        while READY is low or before the init sweep can
+                        end, ARVALID and AWVALID raised only with their
+                        class's room bit,
                         reset and the readies after the init sweep,
                         requests open per node and transaction ID, CompAcks
                         owed per home ID
