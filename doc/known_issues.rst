@@ -150,8 +150,8 @@ simulator.
 * ``hn_room_ignored``: TRK_QUOTA writes are refused with PSLVERR, and every room bit is equal
 * ``hn_isolation``: TRK_QUOTA and BIB_QUOTA writes are refused with PSLVERR
 * ``hn_bib_quota``: BIB_QUOTA writes are refused with PSLVERR
-* ``hn_bounded_wait.bib``: there is no reservation, so the waiting request waits three BIB frees while the stream's younger requests take 14 to 22 entries (bound one free)
-* ``hn_bounded_wait.set``: there is no reservation, so the waiting request waits three retires in its set while requests served ahead of it take the way (bound one retire)
+* ``hn_bounded_wait.bib``: there is no reservation, so the waiting request waits two or three BIB frees while the stream's younger requests take the freed entries (bound one free)
+* ``hn_bounded_wait.set``: there is no reservation, so the waiting request waits two or three retires in its set while requests served ahead of it take the way (bound one retire)
 * ``hn_bounded_wait.quota``: BIB_QUOTA writes are refused with PSLVERR
 * ``hn_compack_wb_buffer.class_max``: TRK_QUOTA writes are refused with PSLVERR
 

@@ -285,7 +285,8 @@ package atc_hn_tb_quota_tests_pkg;
       if (id < 0) env.error($sformatf("allocation of class %0d in a full filter made no BIB snoop", cls));
     endtask
 
-    // Release the held responses of one BIB entry and wait for them
+    // Release the held responses of one BIB entry and wait for them. The ID is
+    // held again at once, because the next eviction may take the same entry.
     task free_bib(int id, output longint freed);
       longint since = env.cycle;
       longint stop = env.cycle + 200;
@@ -295,23 +296,19 @@ package atc_hn_tb_quota_tests_pkg;
         env.wait_cycles(1);
         if (!env.snp_pending[id]) freed = response_cycle(id, since);
       end
+      env.hold_srsp_id[id] = 1;
       if (freed < 0) $fatal(1, "responses of BIB snoop %0d never went out", id);
     endtask
-
-    function bit not_done_in(ref atc_hn_request list[$]);
-      foreach (list[i]) if (!list[i].done) return 1;
-      return 0;
-    endfunction
 
     // Test 1: quotas with an interconnect that follows the room bits
     task test_room_quota();
       int ops = plusarg("OPS", 25);
       start(0);
-      random_setup(plusarg("LINES", 96), 16, 16, ops);
       set_trk_quota(0, 4, 8);
       set_trk_quota(1, 2, 64);
       set_trk_quota(2, 1, 3);
       set_trk_quota(3, 10, 20);
+      random_setup(plusarg("LINES", 96), 16, 16, ops);
       foreach (env.nodes[n]) begin
         env.nodes[n].classes.delete();
         env.nodes[n].classes.push_back(n / 8);
@@ -402,7 +399,9 @@ package atc_hn_tb_quota_tests_pkg;
       end
       if (!env.release_ack(held[0].addr)) $fatal(1, "no parked CompAck of the first class 3 request");
 
-      // The retire follows the CompAck, and the register rises after the fifth enters
+      // The retire follows the CompAck, the fifth enters the cycle after it, and
+      // READY rises the cycle after that. The retire itself may lag the CompAck
+      // by the same slack as in the room check.
       ack_cycle = -1;
       rise = -1;
       for (int i = 0; i < 40 && rise < 0; i++) begin
@@ -414,9 +413,9 @@ package atc_hn_tb_quota_tests_pkg;
       end
       $display("hn_room_ignored: stall from cycle %0d, CompAck at %0d, s_req_ready high again at %0d",
                since + 1, ack_cycle, rise);
-      if (rise < 0 || rise - ack_cycle > 4)
-        env.error($sformatf("s_req_ready not high within 4 cycles of the retiring CompAck (at %0d, rose at %0d)",
-                            ack_cycle, rise));
+      if (rise < 0 || rise - ack_cycle > retire_slack + 2)
+        env.error($sformatf("s_req_ready not high within %0d cycles of the retiring CompAck (at %0d, rose at %0d)",
+                            retire_slack + 2, ack_cycle, rise));
 
       // The sixth now waits alone, and a class 5 request for its line may not pass it
       env.wait_cycles(4);
