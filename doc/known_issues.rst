@@ -146,21 +146,16 @@ The tests below fail because the RTL does not have the features they test
 yet. Every other home node test passes, in Verilator and in the event
 simulator.
 
-* ``hn_room_quota``: TRK_QUOTA writes are refused with PSLVERR, and every room bit is equal
-* ``hn_room_ignored``: TRK_QUOTA writes are refused with PSLVERR, and every room bit is equal
-* ``hn_isolation``: TRK_QUOTA and BIB_QUOTA writes are refused with PSLVERR
-* ``hn_bib_quota``: BIB_QUOTA writes are refused with PSLVERR
+* ``hn_bib_quota``: the lookups do not apply BIB_QUOTA yet, so class 3 takes a fourth BIB entry at a MAX of 3
 * ``hn_bounded_wait.bib``: there is no reservation, so the waiting request waits two or three BIB frees while the stream's younger requests take the freed entries (bound one free)
 * ``hn_bounded_wait.set``: there is no reservation, so the waiting request waits two or three retires in its set while requests served ahead of it take the way (bound one retire)
-* ``hn_bounded_wait.quota``: BIB_QUOTA writes are refused with PSLVERR
-* ``hn_compack_wb_buffer.class_max``: TRK_QUOTA writes are refused with PSLVERR
+* ``hn_bounded_wait.quota``: the lookups do not apply BIB_QUOTA yet, so a class at its BIB MAX takes a freed entry
 
 Features not built yet:
 
-* Per-class tracker reserves and maxima, per-class room bits and a per-class
-  BIB cap. Every room bit is equal, and any class may fill the tracker and
-  the BIB. The H4 test (``hn_compack_wb_buffer``) therefore fills the
-  tracker instead of setting class maxima of 1 and 2.
+* The per-class BIB cap and the reservation of the bounded waits.
+  BIB_QUOTA can be written, but any class may fill the BIB, and a waiting
+  request can lose a freed way or BIB entry to a later lookup.
 * Filter error injection through registers, and the event counters
   (requests by type, filter hits and misses, snoops, back-invalidations,
   dirty responses). The filter's SECDED correction and the uncorrectable

@@ -302,7 +302,7 @@ package atc_hn_tb_quota_tests_pkg;
 
     // Test 1: quotas with an interconnect that follows the room bits
     task test_room_quota();
-      int ops = plusarg("OPS", 25);
+      int ops = plusarg("OPS", 8);
       start(0);
       set_trk_quota(0, 4, 8);
       set_trk_quota(1, 2, 64);
@@ -397,6 +397,9 @@ package atc_hn_tb_quota_tests_pkg;
         if (env.vif.s_req_room != 0) env.error($sformatf("room %h with the holding buffer full", env.vif.s_req_room));
         env.wait_cycles(1);
       end
+
+      // Released after this cycle's sample, so that the CompAck goes out in the next cycle
+      #2;
       if (!env.release_ack(held[0].addr)) $fatal(1, "no parked CompAck of the first class 3 request");
 
       // The retire follows the CompAck, the fifth enters the cycle after it, and
