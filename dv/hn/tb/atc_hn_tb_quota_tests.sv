@@ -39,7 +39,7 @@ package atc_hn_tb_quota_tests_pkg;
         bib_reserve[c] = 0;
         bib_max[c] = HN_BIB_ENTRIES;
       end
-      retire_slack = plusarg("ROOM_SLACK", 4);
+      retire_slack = plusarg("ROOM_SLACK", 8);
     endfunction
 
     task run(string name);
