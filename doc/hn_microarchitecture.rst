@@ -35,8 +35,10 @@ Module              Owns
                     room bits, slice and opcode checks, the request line into
                     the data buffer
 ``atc_hn_tracker``  64 entries, the line match and per-line queues, issue
-                    arbiter, parks and wake-ups, plans, slice access and
-                    completion requests, CompAck, retire
+                    arbiter (``atc_hn_issue``, with the age matrix), parks
+                    and wake-ups, the reservation of the bounded waits
+                    (``atc_hn_resv``), plans, slice access and completion
+                    requests, CompAck, retire
 ``atc_hn_pipe``     init sweep, S1 to S3, filter and NRU RAMs, SECDED, same-set
                     forwarding, busy ways, BIB match, decision table
                     (``atc_hn_decide``), victim choice, snoop requests
@@ -129,13 +131,20 @@ pipeline adds the way that S3 makes busy in the same cycle.
   pipeline has sent this entry's snoop in the same cycle.
 * ``OUT_PARK_BIB`` with ``s3_bib_idx``: the line is in the BIB. Wait for that
   entry's free.
-* ``OUT_PARK_SET``: an allocation found every way of the set busy. Wait for
+* ``OUT_PARK_SET``: an allocation found every way of the set busy, or
+  another entry holds the reservation and its set is this lookup's. Wait for
   the retire of an entry that holds a way of the same set.
 * ``OUT_PARK_FULL``: an allocation must evict a held line and the BIB is
-  full. Wait for any BIB free.
+  full, the request's class may not take a BIB entry (``bib_may_take``), or
+  another entry holds the reservation. Wait for any BIB free.
 
 The outcomes are checked in this order, so a line in the BIB parks whatever
-its opcode.
+its opcode. While ``resv_valid`` is high and ``resv_idx`` is not the
+lookup's entry, the lookup is another entry's: it parks ``OUT_PARK_SET`` if
+its set is ``resv_set``, whatever it needs, and ``OUT_PARK_FULL`` if it
+needs a BIB entry. The holder's own lookups follow the ordinary rules. The
+holder is judged at S3 from the registered ``resv_*``, so a lookup of the
+holder issued before the reservation was given counts as the holder's.
 
 Filter pipeline and BIB
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -150,7 +159,12 @@ presence vector. Because that entry is not valid yet for the lookup behind
 it, S3 also compares its line with the previous S3's victim line. This
 compare applies to every opcode, not only to allocations. ``bib_full``
 counts an allocation of the previous cycle, so two allocations in
-consecutive cycles never take one entry.
+consecutive cycles never take one entry. ``bib_may_take`` and
+``bib_free_count`` are registered the same way: they count the allocation
+and the free of the previous cycle, so S3 judges every eviction against the
+entries held at the end of the cycle before it, with no adder on its path.
+An eviction takes an entry only when ``bib_full`` is low and its class's
+``bib_may_take`` bit is set, and parks ``OUT_PARK_FULL`` otherwise.
 
 Snoops
 ~~~~~~
@@ -204,7 +218,9 @@ Signal                 From, to     Meaning
 ``bib_may_take``       BIB, pipe    per class, registered: the class may
                                     take a BIB entry in this cycle
 ``bib_free_count``     BIB, pipe    free BIB entries in this cycle, counting
-                                    the previous cycle's allocation
+                                    the previous cycle's allocation (not
+                                    used by the pipeline under the single
+                                    reservation)
 ``resv_valid``,        tracker,     holder of the reservation and its set
 ``resv_idx``,          pipe
 ``resv_set``
@@ -314,12 +330,13 @@ Issue arbiter
 ~~~~~~~~~~~~~
 
 An entry may issue when it is valid, not refused, the head of its line and
-waiting. The arbiter serves classes round-robin, starting after the class it
-issued last, and within the chosen class it picks the oldest entry. Age is
-kept in a matrix with one flop for every pair of entries: bit ``j`` of row
-``i`` is set when entry ``j`` was allocated before entry ``i``, and an
-allocation clears the pair's view of the new entry. A head offered and not
-taken is held until the pipeline takes it.
+waiting. The arbiter (``atc_hn_issue``) serves classes round-robin, starting
+after the class it issued last, and within the chosen class it picks the
+oldest entry. Age is kept in a matrix with one flop for every pair of
+entries: bit ``j`` of row ``i`` is set when entry ``j`` was allocated before
+entry ``i``, and an allocation clears the pair's view of the new entry. A
+head offered and not taken is held until the pipeline takes it. The
+reservation orders the waiting entries by the same matrix.
 
 Line queues
 ~~~~~~~~~~~
@@ -402,7 +419,54 @@ lookup is still in the pipeline. The tracker therefore notes every retire
 and every BIB free from the issue cycle to the S3 result, both included. If
 any came, a park result makes the entry ready to issue again at once instead
 of parking it. It does not matter whether the event would have woken this
-entry, because a lookup repeated in vain only costs a pipeline slot.
+entry, because a lookup repeated in vain only costs a pipeline slot. While
+the reservation is held, the waits for a resource follow its rules below,
+and the tracker keeps a second note for them.
+
+Reservation
+~~~~~~~~~~~
+
+``atc_hn_resv`` keeps, for every entry, whether it waits for a resource:
+set by an S3 result ``OUT_PARK_SET`` or ``OUT_PARK_FULL`` (the parks that
+the reservation causes included), cleared by ``OUT_ACTIVE`` or
+``OUT_PARK_BIB``, and kept while a repeated lookup is in the pipeline. It
+also holds the reservation: a holder flag, the holder's entry as a one-hot
+vector and as ``resv_idx``, and its set ``resv_set``, all registered.
+
+* Release. An S3 result of the holder that ends its wait (active, or parked
+  on its line's BIB entry, which cannot happen while it heads its line)
+  clears the holder flag at the end of that cycle, ``R``.
+* Assignment. In a cycle with no holder, the waits after that cycle's S3
+  result are the candidates, and the one with no older candidate in the age
+  matrix is the holder from the next cycle on. A release in cycle ``R``
+  therefore leaves cycle ``R + 1`` without a holder, and the next holder
+  holds from ``R + 2``: one cycle in which S3 holds back nothing, as the
+  specification states. An entry that starts to wait while none holds the
+  reservation holds it from the next cycle if it is the oldest. The path
+  from ``s3_out`` through the age compare ends in the holder registers.
+* Wake-ups. While the reservation is held, a retire or BIB free wakes a
+  parked ``OUT_PARK_SET`` or ``OUT_PARK_FULL`` entry only if it is the
+  holder. ``OUT_PARK_BIB`` entries do not wait for a resource and are woken
+  by their BIB entry as before. The release wakes every parked waiting
+  entry, and the new holder is woken in the cycle of its assignment.
+* In-flight note. Besides the note of any retire or BIB free, which decides
+  for an ``OUT_PARK_BIB`` result, each lookup notes the events that would
+  have woken it as a waiting entry: a retire or BIB free while no other
+  entry holds the reservation, a release, and its own assignment. An
+  ``OUT_PARK_SET`` or ``OUT_PARK_FULL`` result is repeated at once if one
+  came, so the holder's lookup that was in the pipeline at its assignment
+  is repeated if it parks.
+
+No waiting entry is stranded. A parked waiting entry with no holder present
+is given the reservation, or an older one is, in the next cycle. Once an
+entry holds it, every other parked waiting entry is woken by the release,
+and the holder is woken by the events its park names, which come because
+only the holder may take a BIB entry or a way of its set: the BIB entries
+and the transactions of its set finish by themselves. Its lookup issued
+after a retire of a way holder of its set allocates (or parks for the BIB),
+and its lookup whose S3 comes after a BIB free that leaves its class able
+to take an entry takes one, because ``bib_may_take`` only rises while no
+other entry allocates and the quota is unchanged.
 
 Retire
 ~~~~~~
@@ -433,6 +497,25 @@ one free a cycle. An entry that has finished stays valid, matching lookups
 and counting as taken, until its free is reported, so that no parked request
 misses the wake-up when two entries finish together.
 
+Class quota
+~~~~~~~~~~~
+
+Each entry is charged to the class of the request that evicted its line,
+from the cycle after the allocation until the cycle after its free. The
+class counts and the answer are the slice's quota block ``atc_fe_quota``
+with 16 entries and 5-bit fields: ``may_take[c]`` is registered, computed
+from the counts, ``cfg_bib_reserve`` and ``cfg_bib_max`` of the cycle before
+with that cycle's allocation and free already counted, and it holds when
+class ``c`` has fewer than MAX entries, either fewer than RESERVE or more
+free entries than the unused reserves of all classes, and at least one entry
+is free. The last term matters only after a quota change: a reserve raised
+while the entries are held can leave a class under its reserve with none
+free. The reserve sum is kept in a register of its own, so a new RESERVE
+acts on the pool one cycle after it acts on the class: S3 sees a change of
+the fields fully from the second cycle after it. ``free_count`` is a 5-bit counter of the
+free entries with the same timing. ``cfg_bib_reserve`` and ``cfg_bib_max``
+are the ``BIB_QUOTA`` fields, 5 bits a class.
+
 Filter pipeline
 ---------------
 
@@ -449,6 +532,47 @@ replace the RAM rows of a lookup one or two behind on the same set, so
 back-to-back lookups see each other. For the lookup right behind, S3 patches
 only the way that the lookup ahead changed, because the rest was written
 back as corrected.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+While ``inj_single`` or ``inj_double`` is high, the next S3 that writes its
+filter row (a changed entry or a write-back of a corrected or uncorrectable
+row; the init sweep never) flips data bit 0 of way ``inj_way``'s codeword
+after encoding, and bit 1 as well for ``inj_double``, which wins. A flipped
+data bit of the Hsiao code is a single error, which the next read corrects,
+and two are an even-weight syndrome, which it reports as uncorrectable.
+``inj_used`` is high in the cycle of that write. The registers must clear
+both fields at that clock edge (the specification clears them in the cycle
+they are used), so the pipeline sees them low from the next cycle on and
+injects once.
+
+The forwarded copies of the row are clean, so S3 registers with them that
+its write injected an error, whether double, and the way. The next lookup
+of the set finds the error whichever way it gets the row:
+
+* right behind (S3 one cycle later): its errors come from the injected flag
+  in place of its own S2 errors, as for any row the lookup ahead wrote, and a
+  double error reads the way as invalid and without a hit;
+* two behind (S2 while the write is forwarded): the forwarded row replaces
+  the RAM row, and its errors come from the flag; a double error clears the
+  way in the row before the tag compare;
+* later: the RAM holds the flipped word and the decoder finds it.
+
+That lookup counts the correctable error in ``ECC_CORR`` or logs the way as
+``ERR_FILTER_UNCORR``, and writes the row back clean, so the lookups behind
+it find no error. The same holds for every other forwarded row, so no
+lookup sees an error that an earlier lookup of the set has already written
+back.
+
+Lookup events
+~~~~~~~~~~~~~
+
+``ev_hit`` or ``ev_miss`` is high for each S3 that ends ``OUT_ACTIVE``:
+``ev_hit`` when the line was in a valid way (a way read uncorrectable is
+invalid), ``ev_miss`` otherwise. A lookup that parks raises neither, so each
+request that is not refused counts once, at the lookup that makes it
+active.
 
 The victim of an allocation is the lowest invalid way, else the lowest valid
 way that is neither busy nor marked in the NRU row, else the lowest way that

@@ -28,11 +28,23 @@ module atc_hn_pipe_chk #(
     input logic [             38:0] snp_req_laddr,
     input logic                     ecc_corr_valid,
     input logic                     err_valid,
+    input logic [             15:0] bib_may_take,
+    input logic                     resv_valid,
+    input logic [              5:0] resv_idx,
+    input logic [        SET_W-1:0] resv_set,
+    input logic                     inj_single,
+    input logic                     inj_double,
+    input logic [              3:0] inj_way,
+    input logic                     inj_used,
+    input logic                     ev_hit,
+    input logic                     ev_miss,
     // Internal
     input logic                     s2_valid_reg,
     input logic [              2:0] s3_op_reg,
     input logic [              4:0] s3_src_reg,
     input logic [             38:0] s3_laddr_reg,
+    input logic [              3:0] s3_cls_reg,
+    input logic                     evict,
     input logic [16*(57-SET_W)-1:0] row_c,
     input logic [16*(57-SET_W)-1:0] row_new,
     input logic [             15:0] nru_c,
@@ -204,12 +216,43 @@ module atc_hn_pipe_chk #(
       busy_ways
   ));
 
+  // A set park is an allocation that found every way valid and busy, or a
+  // lookup of the reservation holder's set by another entry
+  logic resv_other;
+
+  assign resv_other = resv_valid && resv_idx != s3_idx;
+
   a_park_set_all_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_valid && s3_out == OUT_PARK_SET |-> dec_alloc && (&valid_c) && (&busy_c));
+      s3_valid && s3_out == OUT_PARK_SET |->
+      (dec_alloc && (&valid_c) && (&busy_c)) || (resv_other && resv_set == s3_set));
 
   a_bib_room :
-  assert property (@(posedge clk) disable iff (!rst_n) bib_alloc_valid |-> !bib_full && s3_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bib_alloc_valid |-> !bib_full && bib_may_take[s3_cls_reg] && s3_valid);
+
+  // A full park is an eviction that the BIB or the class quota refused, or
+  // one by another entry than the reservation holder
+  a_park_full_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_out == OUT_PARK_FULL |-> dec_alloc && evict &&
+                                            (bib_full || !bib_may_take[s3_cls_reg] || resv_other));
+
+  // While the reservation is held, no other lookup takes a BIB entry or
+  // touches the holder's set; the holder's lookups follow the ordinary rules
+  a_resv_no_other_bib :
+  assert property (@(posedge clk) disable iff (!rst_n) resv_other && s3_valid |-> !bib_alloc_valid);
+
+  a_resv_set_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resv_other && s3_valid && resv_set == s3_set |->
+      s3_out == OUT_PARK_SET || s3_out == OUT_PARK_BIB);
+
+  a_resv_holder_takes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && resv_valid && resv_idx == s3_idx && dec_alloc && evict && !bib_full &&
+      bib_may_take[s3_cls_reg] && s3_out != OUT_PARK_BIB && s3_out != OUT_PARK_SET |->
+      bib_alloc_valid);
 
   // BIB lines park, the victim of the last cycle included
   a_last_victim_parks :
@@ -261,9 +304,55 @@ module atc_hn_pipe_chk #(
   a_ecc_with_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) ecc_corr_valid || err_valid |-> s3_valid);
 
+  // Injection: the next row a lookup writes after SINGLE or DOUBLE is set
+  // takes the error, and the next lookup of that set finds it, however close
+  // behind it comes
+  logic [SETS-1:0] inj_pend;
+  logic [SETS-1:0] inj_pend_double;
+  logic [     3:0] inj_pend_way    [SETS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inj_pend <= '0;
+    end else begin
+      if (s3_valid) inj_pend[s3_set] <= 1'b0;
+      if (inj_used) begin
+        inj_pend[filt_wr_addr] <= 1'b1;
+        inj_pend_double[filt_wr_addr] <= inj_double;
+        inj_pend_way[filt_wr_addr] <= inj_way;
+      end
+    end
+  end
+
+  a_inj_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inj_used |-> s3_valid && init_done && filt_wr_en && (inj_single || inj_double));
+
+  a_inj_next_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done && filt_wr_en && (inj_single || inj_double) |-> inj_used);
+
+  a_inj_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && inj_pend[s3_set] |->
+      (inj_pend_double[s3_set] ? uncorr_c[inj_pend_way[s3_set]] && err_valid : ecc_corr_valid));
+
+  // Lookup events: one per lookup that ends active, a hit when its line was
+  // in a valid way
+  a_lookup_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ev_hit || ev_miss) == (s3_valid && s3_out == OUT_ACTIVE) && !(ev_hit && ev_miss));
+
+  a_hit_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_hit |-> |hit_c);
+
+  a_miss_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_miss |-> hit_c == '0);
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {init_done, iss_ready, s3_valid, snp_req_valid, bib_alloc_valid, ecc_corr_valid, err_valid}
+      {init_done, iss_ready, s3_valid, snp_req_valid, bib_alloc_valid, ecc_corr_valid, err_valid,
+       inj_used, ev_hit, ev_miss}
   ));
 
   a_known_result :
