@@ -142,20 +142,11 @@ Weaknesses
 Home node
 ---------
 
-The tests below fail because the RTL does not have the features they test
-yet. Every other home node test passes, in Verilator and in the event
-simulator.
-
-* ``hn_bib_quota``: the lookups do not apply BIB_QUOTA yet, so class 3 takes a fourth BIB entry at a MAX of 3
-* ``hn_bounded_wait.bib``: there is no reservation, so the waiting request waits two or three BIB frees while the stream's younger requests take the freed entries (bound one free)
-* ``hn_bounded_wait.set``: there is no reservation, so the waiting request waits two or three retires in its set while requests served ahead of it take the way (bound one retire)
-* ``hn_bounded_wait.quota``: the lookups do not apply BIB_QUOTA yet, so a class at its BIB MAX takes a freed entry
+The home node's tests all pass, in Verilator and in the event simulator, so
+none of them is listed as a failing test.
 
 Features not built yet:
 
-* The per-class BIB cap and the reservation of the bounded waits.
-  BIB_QUOTA can be written, but any class may fill the BIB, and a waiting
-  request can lose a freed way or BIB entry to a later lookup.
 * Filter error injection through registers, and the event counters
   (requests by type, filter hits and misses, snoops, back-invalidations,
   dirty responses). The filter's SECDED correction and the uncorrectable
@@ -173,11 +164,6 @@ Features not built yet:
 
 Weaknesses:
 
-* A request that waits for a way of a busy set or for a BIB entry has no
-  bound on its wait (design review H8). A later request of another line
-  can take the way or entry its wake-up was for, and with adverse timing
-  this can repeat. ``hn_bounded_wait.bib`` and ``hn_bounded_wait.set``
-  show it.
 * The memory manager logs slice errors through a queue of four. If read and
   write errors arrive together in more than about three cycles running,
   further errors are neither logged nor counted, where the specification

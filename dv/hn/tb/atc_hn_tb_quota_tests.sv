@@ -757,17 +757,25 @@ package atc_hn_tb_quota_tests_pkg;
       env.wait_cycles(100);
       if (ids3.size() != 0) free_bib(ids3[0], freed);
       foreach (batch[i]) wait_done_within(batch[i], 300, "class 3 allocation after its own free");
-      wait_done_within(reserved[0], 300, "class 7 allocation under its reserve");
-      wait_done_within(reserved[1], 300, "class 7 allocation under its reserve");
-      env.wait_cycles(200);
-      if (reserved[2].done) env.error("class 7 took a third BIB entry with none free");
+
+      // The interconnect's node order decides which two of the three are oldest
+      env.wait_cycles(300);
+      if (done_count(reserved) != 2)
+        env.error($sformatf("%0d class 7 allocations completed with its reserve of 2 and no other entry free",
+                            done_count(reserved)));
       if (bib_snoops_since(since) != 17)
         env.error($sformatf("%0d BIB allocations with one class 3 entry freed, expected 14, the holder and 2 of class 7",
                             bib_snoops_since(since)));
       hold_bib(0);
-      wait_done(reserved[2]);
+      wait_all(reserved);
       env.wait_quiet();
     endtask
+
+    function int done_count(ref atc_hn_request list[$]);
+      int count = 0;
+      foreach (list[i]) count += list[i].done;
+      return count;
+    endfunction
 
     // Test 6: one request waits while another class streams allocations whose
     // lookups land around each wake-up. A lookup a cycle ahead of the wake-up
