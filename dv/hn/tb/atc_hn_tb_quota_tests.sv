@@ -5,11 +5,12 @@ package atc_hn_tb_quota_tests_pkg;
   import atc_hn_tb_tests_pkg::*;
   import atc_hn_tb_cex_tests_pkg::*;
   import atc_hn_tb_perr_tests_pkg::*;
+  import atc_hn_tb_reg_tests_pkg::*;
 
   localparam bit [11:0] REG_TRK_QUOTA = 12'h100;
   localparam bit [11:0] REG_BIB_QUOTA = 12'h140;
 
-  class atc_hn_quota_tests extends atc_hn_perr_tests;
+  class atc_hn_quota_tests extends atc_hn_reg_tests;
     // Quotas as written
     int trk_reserve[HN_CLASSES];
     int trk_max[HN_CLASSES];

@@ -7,6 +7,7 @@ module tb_hn #(
   import atc_hn_tb_tests_pkg::*;
   import atc_hn_tb_cex_tests_pkg::*;
   import atc_hn_tb_perr_tests_pkg::*;
+  import atc_hn_tb_reg_tests_pkg::*;
   import atc_hn_tb_quota_tests_pkg::*;
 
   logic clk = 1'b0;
