@@ -148,10 +148,6 @@ event counters with the reference model.
 
 Features not built yet:
 
-* Per-class tracker reserves and maxima, per-class room bits and a per-class
-  BIB cap. Every room bit is equal, and any class may fill the tracker and
-  the BIB. The H4 test (``hn_compack_wb_buffer``) therefore fills the
-  tracker instead of setting class maxima of 1 and 2.
 * A top-level test of ``ERR_SRSP_DIRTY_TWICE``. Every snoop of a unique
   line has one target, so the ports cannot produce a second dirty response
   that counts, and only the snoop unit's testbench exercises it. The other
@@ -165,10 +161,6 @@ Features not built yet:
 
 Weaknesses:
 
-* A request that waits for a way of a busy set or for a BIB entry has no
-  bound on its wait (design review H8). A later request of another line
-  can take the way or entry its wake-up was for, and with adverse timing
-  this can repeat. The specification says so. No test shows it.
 * Filter errors are injected only with one request at a time, so no test
   plants one under random traffic or in a set that a waiting request looks
   up again. Counter saturation at 0xFFFFFFFF is not reached by any test.

@@ -81,6 +81,8 @@ module atc_hn_ports_chk #(
     input logic         m_axi_bready,
     input logic [  7:0] m_axi_bid,
     input logic [  1:0] m_axi_bresp,
+    input logic [ 15:0] m_axi_arroom,
+    input logic [ 15:0] m_axi_awroom,
     input logic         s_apb_pready
 );
 
@@ -192,6 +194,27 @@ module atc_hn_ports_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     room_live && s_req_valid && room_last[s_req_cls] |-> s_req_ready);
 
+  // READY low means two requests wait in the holding buffer, and then no class has room
+  a_room_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) !s_req_ready |-> s_req_room == 16'h0000);
+
+  // A slice access is first presented only while its class has room at the
+  // slice, and then held to its handshake whatever the room bit does
+  logic ar_holding;
+  logic aw_holding;
+
+  always_ff @(posedge clk) begin
+    ar_holding <= rst_n && m_axi_arvalid && !m_axi_arready;
+    aw_holding <= rst_n && m_axi_awvalid && !m_axi_awready;
+  end
+
+  a_ar_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !ar_holding |-> m_axi_arroom[m_axi_aruser]);
+  a_aw_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !aw_holding |-> m_axi_awroom[m_axi_awuser]);
+
   // Reset, init sweep, and the readies that stay high afterwards
   int unsigned since_reset = 0;
   int unsigned in_reset = 0;
@@ -211,6 +234,9 @@ module atc_hn_ports_chk #(
       since_reset <= since_reset + 1;
       if (any_fire && since_reset < (1 << SET_W))
         $error("ports: transfer %0d cycles after reset, before the filter's init sweep can end",
+               since_reset);
+      if (s_req_room != 0 && since_reset < (1 << SET_W))
+        $error("ports: room bits high %0d cycles after reset, before the filter's init sweep can end",
                since_reset);
       if (req_fire) init_seen <= 1'b1;
       if (init_seen && !(s_srsp_ready && s_ack_ready && m_axi_rready && m_axi_bready))
