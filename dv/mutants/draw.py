@@ -57,6 +57,9 @@ UNIT_TEST = {
     "atc_hn_cmp.v": "hn_random.few_lines",
     "atc_hn_dbuf.v": "hn_random.few_lines",
     "atc_hn_regs.v": "hn_errors_request",
+    "atc_hn_regs_counters.v": "hn_smoke",
+    "atc_hn_issue.v": "hn_random.few_lines",
+    "atc_hn_resv.v": "hn_bounded_wait.set",
 }
 
 SKIPPED_FILES = re.compile(r"atc_ram_\w+\.v|atc_slc\.v|atc_hn\.v")
