@@ -146,35 +146,37 @@ The home node's tests all pass, in Verilator and in the event simulator, so
 none of them is listed as a failing test. Every test ends by comparing the
 event counters with the reference model.
 
-Features not built yet:
+Not done yet:
 
 * A top-level test of ``ERR_SRSP_DIRTY_TWICE``. Every snoop of a unique
   line has one target, so the ports cannot produce a second dirty response
   that counts, and only the snoop unit's testbench exercises it. The other
   protocol errors (unexpected and duplicate snoop responses, dirty data for
   a Shared line, unexpected CompAcks) are covered by ``hn_protocol_errors``.
-* Tests with the slice behind the home node, layout and equivalence checks
-  of the home node, line and branch coverage of its RTL (``make coverage``
-  covers the slice only) and formal proofs of its rules. The full-size home
-  node is synthesized (``make synth-hn``) and meets 2.78 ns by the estimate
-  with 76.9 ps to spare.
+* Layout and equivalence checks of the home node, its gate-level run, and
+  formal proofs of its rules. The full-size home node is synthesized
+  (``make synth-hn``) and meets 2.78 ns by the estimate with 53.2 ps to
+  spare.
 
 Weaknesses:
 
 * Filter errors are injected only with one request at a time, so no test
   plants one under random traffic or in a set that a waiting request looks
   up again. Counter saturation at 0xFFFFFFFF is not reached by any test.
-* Synthesis warns that eight reads of 80-entry arrays (four in the snoop
-  unit, two each in the memory manager and the data buffer, five of them
-  also in ``make elab``) take a 7-bit index that could pass the last entry.
-  The index never does in operation, but simulation and a netlist would
-  differ there, and an equivalence check would have to be told so.
 * The Murphi models are cut down to run in under five minutes: the message
   model stops at four requests and two stores per line and has no byte
   strobes, errors, classes or tracker limits, and the pipeline model has
-  three requests, a one-entry BIB and request kinds instead of the full
-  decision table (Protocol models, Home node models).
+  three requests, one set, a one-entry BIB and request kinds instead of the
+  full decision table, so the reservation rule for lookups of other sets
+  and the class quotas are not model-checked (Protocol models, Home node
+  models).
+* The bounds of the reservation are stated per holder (Bounded waits in the
+  specification). A request waits for at most 63 older requests to hold the
+  reservation before it, but the time each holder keeps it depends on snoop
+  responses and the slice, so no bound in cycles is stated for the general
+  case. The tests measure the wait of their own patterns.
 * The home node testbench is compiled without C++ optimization, to keep its
   two builds short in CI. Its tests run about three times slower for it.
+  The testbench of the home node in front of the slice is compiled the
+  same way.
 * The unit testbenches of ``dv/hn/unit`` run with ``make unit``, outside CI.
-
