@@ -469,6 +469,19 @@ and its lookup whose S3 comes after a BIB free that leaves its class able
 to take an entry takes one, because ``bib_may_take`` only rises while no
 other entry allocates and the quota is unchanged.
 
+The tracker checker checks the reservation against its own record of the
+waits: one holder, a waiting entry, no older waiting entry when it is
+given, given in the cycle after one without a holder whenever entries wait,
+kept until its own lookup ends the wait, one free cycle after the release,
+the wake-up rules, and the way bound (no lookup of the holder issued after
+a way of its set became free parks ``OUT_PARK_SET``, so at most two of its
+lookups end after the retire before it allocates). The pipeline checker
+checks the S3 rules, and ``atc_hn_resv_chk``, bound to the top, the BIB
+bound: at most two of the holder's lookups end after a BIB free that leaves
+its class able to take an entry before one takes it, unless the quota
+changes. Only the top level sees the frees, the holder's lookups and
+``bib_may_take`` together.
+
 Retire
 ~~~~~~
 
@@ -556,8 +569,10 @@ of the set finds the error whichever way it gets the row:
   in place of its own S2 errors, as for any row the lookup ahead wrote, and a
   double error reads the way as invalid and without a hit;
 * two behind (S2 while the write is forwarded): the forwarded row replaces
-  the RAM row, and its errors come from the flag; a double error clears the
-  way in the row before the tag compare;
+  the RAM row, and its errors come from the flag; for a double error the
+  way is already invalid in the forwarded row, cleared as it was registered
+  (the armed fields select it, since a row written while injection is armed
+  always takes it), so the S2 row path is unchanged;
 * later: the RAM holds the flipped word and the decoder finds it.
 
 That lookup counts the correctable error in ``ECC_CORR`` or logs the way as
