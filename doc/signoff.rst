@@ -19,45 +19,81 @@ well. They are described at the end of this document.
 Coverage
 --------
 
-The target builds the top-level testbench (``dv/tb.f``, ``rtl/atc_slc.f``,
-``dv/checkers.f`` and ``dv/coverage/cover.f``) with Verilator
-``--coverage-line --coverage-user`` for ``SET_W`` 7 (``COV_BUILDS``).
-``dv/coverage/run.py`` then runs every test of ``dv/tests/list.txt`` at that
-size with the same runner and plusargs as ``make test``, merges the data
-files with ``verilator_coverage --write`` and reads the merged file itself.
-The full-size tests of the list (``random_multi.full_size`` and
-``regs.full_size``) are skipped and named as skipped in the output. A
-coverage build took over eight minutes with three jobs, and with both
-sizes measured the full-size tests added no line, branch or cover point.
+The target measures the slice and the home node apart, as ``make
+coverage-slice`` and ``make coverage-hn``. Each block has its own coverage
+build, test list, data, report and cover points, under
+``build/coverage/slice`` and ``build/coverage/hn``, so ``make -j2 coverage``
+builds and runs the two side by side. ``make coverage`` runs both blocks
+through ``make -k``, so that a block that fails does not stop the other's
+report, and it fails when either block does. Each build is the block's top-level
+testbench compiled with Verilator ``--coverage-line --coverage-user``, with
+the block's cover module added. ``dv/coverage/run.py`` then runs the block's
+test list at that size with the same runner and plusargs as ``make test``,
+merges the data files with ``verilator_coverage --write`` and reads the
+merged file itself.
+
+==========  ===============  ==========================  =====================
+Block       Build            Files counted               Tests
+==========  ===============  ==========================  =====================
+slice       ``tb_slc``,      the files of                ``dv/tests/list.txt``
+            ``SET_W`` 7      ``rtl/atc_slc.f``           at ``SET_W`` 7
+home node   ``tb_hn``,       ``rtl/atc_hn*.v``           ``dv/hn/tests/list.txt``
+            ``SET_W`` 2                                  at ``SET_W`` 2
+==========  ===============  ==========================  =====================
+
+Tests of another size are skipped and named as skipped in the output: the
+slice's ``random_multi.full_size`` and ``regs.full_size``, and the home
+node's ``hn_smoke.full_size`` and ``hn_random.full_size``. A slice coverage
+build took over eight minutes with three jobs, and with both sizes measured
+the full-size tests added no line, branch or cover point. The home node's
+evaluation code is compiled at ``-O1`` and the rest at ``-O0``, where its
+test build has ``-O0`` throughout. That doubles the build time (7.6
+processor minutes instead of 3.4) and makes the tests five times faster
+(``hn_perf_cmp`` in 12 s instead of 62 s), which saves about a sixth of the
+processor time. The files that both blocks use
+(the RAM, SECDED, holding buffer and quota modules) are counted with the
+slice only.
 
 Verilator places line points on procedural blocks only, so continuous
 assignments and instances are not counted, and a file of pure wiring
-(``atc_slc.v``) has no points. A block point covers the source lines named in
-its record, and we count a line as hit when a block containing it ran.
-Branch points are the ``if``/``else`` arms and ``case`` items that Verilator
-records with ``--coverage-line``. Only files of ``rtl/atc_slc.f`` count, and
-the testbench, checkers and model are left out. Per-instance counters are
-not used, so a line is hit when any instance of its module ran it.
+(``atc_slc.v``, ``atc_hn.v``) has no points. A block point covers the source
+lines named in its record, and we count a line as hit when a block
+containing it ran. Branch points are the ``if``/``else`` arms, ``case``
+items and ``?:`` arms that Verilator records with ``--coverage-line``. The
+testbench, checkers and models are left out of the figures. Per-instance
+counters are not used, so a line is hit when any instance of its module ran
+it. Note that a combinational block runs whenever one of its inputs changes,
+so a line of one can count as hit in a cycle whose result nobody uses.
 
-The target fails when any test fails, when a file with procedural code has no
-data, when a record of the data file cannot be parsed, when the total of lines
-or of branches is below 90 %, or when a cover point is missed.
+Each block fails on its own when any of its tests fails, when a file with
+procedural code has no data, when a record of the data file cannot be
+parsed, when its total of lines or of branches is below 90 %, or when one of
+its cover points is missed. The missed lines and branch points of each file
+are written to ``uncovered.txt`` in the block's folder.
 
 Exclusions
 ~~~~~~~~~~
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, as
-``file:line reason`` or ``file:/regex/ reason``. A pattern that matches
-nothing is an error. No exclusion is used at present.
+``file:line reason`` or ``file:/regex/ reason``, and a rule applies to the
+block that counts its file. A pattern that matches nothing, or a file that
+does not exist, is an error. One rule is used. It takes out the two
+saturating counter lines of ``atc_hn_regs.v`` (``ERR_COUNT`` and
+``ECC_CORR``), whose saturated arm needs 4,294,967,295 events, since a
+write can only clear a counter.
 
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are ``cover property`` statements in
+The slice's cover points are ``cover property`` statements in
 ``dv/checkers/atc_cover.sv``, bound into ``atc_slc`` and written on the S3
 bus, apart from one that reads the replay queue's count of limit entries.
 Verilator merges cover statements that share a source line, so each
-statement has a line of its own.
+statement has a line of its own. The table below lists them. The home
+node's points are in ``dv/hn/checkers/atc_hn_cover.sv`` and are listed in
+the Verification plan, section Home node, Cover points. A block's report
+counts only the points of its own cover module, a ``cover property`` by its
+label and a covergroup bin by its name in the group.
 
 =========================  ===================================================
 Group                      Cover points
@@ -78,8 +114,8 @@ Buffer copies              a miss filled by a copy from the write-back buffer
 Classes                    a read or write lookup of each of the 16 classes
 =========================  ===================================================
 
-Results
-~~~~~~~
+Slice results
+~~~~~~~~~~~~~
 
 Measured with ``make coverage`` in CI's way (a clean clone, ``bash
 .ci/run``) at commit 6a36c52. All 88 tests of the list passed and the 9
@@ -125,8 +161,8 @@ Total                     1859/1891 98.3%  687/688 99.9%
 All 49 cover points were hit. The learning unit is the weakest file (65 % of
 its lines). Its case table of ageing thresholds has entries for protecting
 distances that traffic through the ports does not reach in the test list;
-the missed lines were not traced one by one. No exclusion is used, so the
-file counts in full.
+the missed lines were not traced one by one. No exclusion applies to the
+slice, so the file counts in full.
 
 After the long runs moved to ``dv/tests/long.txt``, ``make coverage
 JOBS=3`` ran the 83 tests of the list, the two full-size tests among them.
@@ -135,6 +171,94 @@ cover points, and the totals stayed the same when the data of the two
 full-size tests was left out, as the target now does. The one line fewer
 than in the table is in ``atc_learn.v`` (56 of 88) and was reached only by
 a test that moved. We have not traced which.
+
+Home node results
+~~~~~~~~~~~~~~~~~
+
+Measured with ``make coverage-hn JOBS=6`` at commit 2637014, on an
+eight-core machine shared with other jobs, with the intake's class quotas,
+the new registers, the BIB class quota, filter error injection, the
+reservation and the register and error tests merged. The 33 tests of the
+``SET_W`` 2 build passed, and the two full-size tests were skipped. The
+build took 3.2 minutes of wall time and the tests 61 seconds, 10.7
+processor minutes in all. On CI's two cores we expect the home node to add
+about six minutes to the target, which has not been run on a two-core
+machine. The slice's figures, measured at commit 720d93e, are those of the
+table above, with all 49 of its points hit.
+
+==========================  ===============  ===============
+File                        Lines            Branches
+==========================  ===============  ===============
+atc_hn_intake.v             11/11            6/6
+atc_hn_issue.v              25/25            18/18
+atc_hn_resv.v               15/15            8/8
+atc_hn_tracker.v            135/135          24/24
+atc_hn_decide.v             89/89            14/14
+atc_hn_pipe.v               187/189          40/40
+atc_hn_bib.v                39/39            20/20
+atc_hn_snoop.v              45/45            42/42
+atc_hn_memif.v              52/52            77/78
+atc_hn_cmp.v                15/15            16/16
+atc_hn_dbuf.v               22/22            10/10
+atc_hn_regs_counters.v      20/20            8/8
+atc_hn_regs.v               82/82            22/22
+atc_hn.v                    no               code
+Total                       737/739 99.7%    305/306 99.7%
+==========================  ===============  ===============
+
+Everything that no test reaches can be reached, and each needs a test.
+
+============================  ===================================================
+Where                         What reaches it
+============================  ===================================================
+``atc_hn_pipe.v``, the        An allocation that evicts while all 16 BIB
+``OUT_PARK_FULL`` outcome     entries wait, for example 17 evictions of lines
+                              whose holders hold back their snoop responses
+``atc_hn_memif.v``, the AW    A write of BIB entry 15 (slot 79) that waits in
+pointer wrap after slot 79    the write table because AWREADY or its class's
+                              room bit is low, so again a full BIB
+============================  ===================================================
+
+Of the 105 cover points, 81 were hit, the reservation taken after a wait
+for a way and the holder served with a way and with a BIB entry among them.
+All 24 missed points need tests.
+
+=====================================  =======================================
+Missed point                           What reaches it
+=====================================  =======================================
+``cov_class_max_0`` to                 Each class held at its
+``cov_class_max_15``                   ``TRK_QUOTA.MAX``, for example with
+                                       MAX set to 2 and three requests of the
+                                       class in flight
+``cov_bib_full``, ``cov_park_full``,   A full BIB as above, then one held
+``cov_wake_full``                      response released, so that the free
+                                       wakes the parked allocation
+``cov_h8_full_again``                  Two allocations parked on the full BIB,
+                                       of which only one gets the freed entry
+``cov_resv_taken_bib``                 The reservation given to a request
+                                       that waited for a BIB entry, so again
+                                       a full BIB or a class at its
+                                       ``BIB_QUOTA.MAX``
+``cov_resv_holds_bib``,                Another request's lookup held back
+``cov_resv_holds_set``                 while the reservation is held, for a
+                                       BIB entry while one is free, and in
+                                       the holder's set
+Upgrade on Unique of the requester     An Upgrade looked up while the filter
+(decision table cell)                  holds its line as Unique of the
+                                       requester
+=====================================  =======================================
+
+The Upgrade cell was hit four times by random traffic at commit 52a663b,
+before the intake changed, and no directed test builds it. We have not
+traced which sequence of the requester models produced it.
+
+``hn_bib_two_frees`` does not reach the case of design review H7 inside the
+BIB, although it lines up the B and the last snoop response at the ports.
+The snoop unit hands a response to the BIB two cycles after its handshake,
+and the memory manager hands over a B in its handshake cycle, so the two
+entries finish two cycles apart. ``cov_h7_two_finish_parked`` was hit once,
+by ``hn_reset_mid``. The test should let the B come two cycles after the
+response.
 
 Formal
 ------

@@ -911,8 +911,10 @@ Interconnect           Presents one request at a time, taken round-robin
 Memory                 An AXI4 slave in place of the slice. Reads and
                        writes are answered out of order after 20 to 200
                        cycles. AR, AW and W each stall 20 % of the cycles.
-                       A read or write error can be set per line, and a
-                       failed write leaves the line as it was. The
+                       A read or write error can be set per line, or for
+                       every access at once, answered SLVERR or DECERR, and
+                       a failed write leaves the line as it was. R and B
+                       can each be held back and released together. The
                        performance tests use a fixed latency and no stalls.
 APB driver             Register reads and writes, polls of STATUS.
 Watchdog               Ends a test that stops making progress.
@@ -951,6 +953,47 @@ in a known order. In the other tests the model checks only the global rules:
 * Every read returns the latest value, and a ReadOnce a value the line held
   since its request.
 * At the end nothing is outstanding and no set holds more than 16 lines.
+
+The model also keeps the value that every event counter must read once the
+home node is idle, counted from the last reset or from the last time the
+test cleared the counters:
+
+=================  ===========================================================
+Counter            What the model counts
+=================  ===========================================================
+``REQ[k]``         Every ``s_req`` handshake by opcode, refused requests
+                   included
+``FILTER_HIT``     Lookups of requests that are not refused and find their
+                   line. The model looks every such request up once, in exact
+                   mode at its turn and otherwise at its first message, and
+                   the filter state of a line is exact in both modes (a
+                   request for a line in the BIB waits until the BIB entry is
+                   freed, after its snoop). So hits and misses are predicted
+                   one by one in every test, and their sum is the number of
+                   requests not refused
+``FILTER_MISS``    The other lookups of those requests
+``SNOOP``          ``m_snp`` handshakes
+``BACK_INV``       In exact mode the victims the model predicts, otherwise the
+                   snoops with IDs 64 to 79
+``DIRTY_RSP``      Responses with data and dirty that count as an answer:
+                   those to a snoop that is outstanding from a target that has
+                   not answered, including the ones logged as
+                   ``ERR_SRSP_DIRTY_SHARED``
+``ECC_CORR``       Lookups that find an injected single-bit error
+``ECC_UNCORR``     Lookups that find an injected double-bit error
+=================  ===========================================================
+
+``env.finish`` reads all fifteen counters over APB after the home node is
+idle and compares them with the model. A test that clears the counters on
+purpose clears the model's copy with them (``env.clear_counters``).
+
+Filter error injection runs in exact mode. The test arms ``FILTER_INJECT``
+and tells the model (``arm_injection``). The model plants the error in the
+next row that a lookup writes, which is a lookup that changes an entry of
+the set or finds an error. The next lookup of that set then counts a
+corrected error, or treats the way as invalid, counts an uncorrectable one
+and loses the line the way held, and the decision table is applied to what
+is left.
 
 Responses and CompAcks that the home node must drop can be announced to the
 model (``expect_dropped``). The environment sends such messages with
@@ -1111,7 +1154,8 @@ hn_bib_two_frees              Design review H7: a dirty BIB entry's B and a
                               a request parked on the clean line
 hn_reset_mid                  Reset twice in random traffic: outputs and room
                               low in reset, ports closed until READY, READY
-                              in time, a request in the first cycle of room
+                              in time, a request taken in the first cycle of
+                              room and of ``s_req_ready``
 hn_protocol_errors            Exact mode. Snoop responses with no snoop
                               outstanding, from a non-target and from a
                               target that already answered are dropped, and
@@ -1122,17 +1166,170 @@ hn_protocol_errors            Exact mode. Snoop responses with no snoop
                               dropped. Each case checks ERR_INFO, ERR_ADDR,
                               ERR_COUNT and IRQ_STATUS, the touched request's
                               completion and data, and a later request
+hn_regs_quota                 Reset values of ``TRK_QUOTA``,
+                              ``BIB_QUOTA``, ``FILTER_INJECT`` and the
+                              counters. Quota writes up to each limit are
+                              taken, and every refused write (MAX zero or
+                              above the entry count, RESERVE above MAX,
+                              reserves summing above 63 or 15) gets PSLVERR
+                              and changes no quota. Partial PSTRB, writes to
+                              read-only registers and undefined addresses
+                              give PSLVERR and write nothing, and undefined
+                              addresses read zero. ``FILTER_INJECT`` holds
+                              what is written. Counters clear on any write,
+                              keep their value under partial strobes, and a
+                              request in the cycle of the clearing write
+                              counts after it
+hn_filter_inject.single       Exact mode. A single-bit error planted in the
+                              way that the next allocation writes, in an
+                              invalid way and in another valid way: the next
+                              lookup of the set behaves normally, and
+                              ``ECC_CORR``, ``IRQ_STATUS.ECC_CORR`` and
+                              ``irq`` follow
+hn_filter_inject.double       As above with a double-bit error: the way reads
+                              as invalid, so a ReadShared of the lost line
+                              misses and allocates that way again.
+                              ``ERR_FILTER_UNCORR`` is logged with the way
+                              and set, and ``ECC_UNCORR`` counts it
+hn_slice_errors_all           Exact mode. SLVERR and DECERR on the slice
+                              read of ReadShared, ReadUnique, an Upgrade
+                              treated as ReadUnique and ReadOnce, and on the
+                              slice write of WriteUnique (with and without
+                              merged dirty data), WriteBack, the dirty data
+                              of a ReadShared and a BIB entry: completion,
+                              ``ERR_INFO`` with the slot, ``ERR_ADDR`` and
+                              ``ERR_COUNT``
+hn_error_burst                24 ReadOnce and 24 WriteUnique, every access
+                              answered SLVERR, with R and B released
+                              together so that errors of both kinds arrive in
+                              the same cycle 24 cycles in a row.
+                              ``ERR_COUNT`` must equal the error responses
+                              and the log must hold one of the first cycle's
+hn_reset_busy                 Reset with all 64 tracker entries busy on
+                              slice reads that are never answered and the
+                              holding buffer full, then random traffic on
+                              old and new lines
+hn_reset_first_cycle          Exact mode. Three resets, each with a request
+                              waiting at the port and an APB access (ID,
+                              STATUS, a write of IRQ_MASK) in the first cycle
+                              after ``rst_n`` rises. The access completes at
+                              once, STATUS.READY is still clear, and the
+                              request is taken in the first cycle
+                              ``s_req_ready`` is high
 ============================  ================================================
 
 Every request other than a WriteUnique carries random strobes, and every
 request other than a WriteUnique or WriteBack random data, which the
 specification says are ignored (design review H6). Every test ends by
-checking that the error log, the interrupt status and the ECC count are
-clear, after the error tests have cleared what they logged.
+checking that the error log and the interrupt status are clear, after the
+error tests have cleared what they logged, and that every event counter
+reads what the model predicts.
 
 The performance tests print their figure on a line that starts with
 ``FIGURE``. ``hn_victim_b2b`` and ``hn_perf_alloc`` need the ``SET_W`` 2
 build.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the home node are in ``atc_hn_cover``
+(``dv/hn/checkers/atc_hn_cover.sv``), which is bound into ``atc_hn``. It is
+compiled only into the coverage build, through ``dv/coverage/cover_hn.f``,
+and ``make coverage`` fails when a point is missed (see Sign-off, section
+Coverage). The points are written on the S3 result, the events and error
+outputs between the units and the ports. Where a point needs the state of
+an entry, it reads the tracker's or the BIB's registers.
+
+The decision table is a covergroup sampled at every S3 lookup that ends
+active. It crosses the seven request opcodes with five filter states: miss,
+Shared with the requester's bit, Shared without it, Unique of another node
+and Unique of the requester. A non-caching requester is never in the
+presence vector, so its lookups of Shared lines count as Shared without it.
+Every bin of the two coverpoints and every one of the 35 cells is a point.
+All other points are ``cover property`` statements, each on a line of its
+own, because Verilator merges cover statements that share a line.
+
+===========================  =================================================
+Group                        Cover points
+===========================  =================================================
+Decision table               each request opcode, each filter state, and the
+                             35 cells of their cross
+Parks                        an S3 park for each reason (``OUT_PARK_BIB``,
+                             ``OUT_PARK_SET``, ``OUT_PARK_FULL``)
+Wake-ups                     a parked entry woken for each reason, and a
+                             lookup woken while still in the pipeline
+BIB                          the BIB full, a clean entry's last snoop
+                             response and another entry's B in one cycle, a
+                             dirty victim's write handshake
+Request and protocol errors  ``ERR_WRONG_SLICE``, ``ERR_BAD_OPCODE``,
+                             ``ERR_SRSP_UNEXPECTED``,
+                             ``ERR_SRSP_DIRTY_SHARED`` and
+                             ``ERR_ACK_UNEXPECTED`` on the error output of
+                             the unit that logs them
+Slice errors                 an R with SLVERR or DECERR, and a B with one for
+                             a WriteUnique, a WriteBack, a ReadShared's dirty
+                             data and a BIB entry
+Reservation                  taken by a request that waited for a BIB entry,
+                             and by one that waited for a way; the holder's
+                             lookup ending active with a BIB entry, and with
+                             a way after a wait for one; another lookup
+                             waiting for a BIB entry while one is free, and
+                             another lookup of the holder's set waiting
+Tracker maximum              for each of the 16 classes, the class holding
+                             its ``TRK_QUOTA.MAX`` tracker entries, read from
+                             the intake's quota counts
+===========================  =================================================
+
+``ERR_SRSP_DIRTY_TWICE`` has no point, because the ports cannot produce it
+(see Not verified yet).
+
+The rows of the design review get one or two points each, as far as one
+cycle's signals can show the case.
+
+====  ==================================  ====================================
+Row   Cover point                         Condition
+====  ==================================  ====================================
+H1    ``cov_h1_third_in_line``            a request linked behind an entry
+                                          that is not its line's head
+H1    ``cov_h1_write_back_read_classes``  a ReadShared linked behind a
+                                          WriteBack of the same node in
+                                          another class
+H2    ``cov_h2_upgrade_held``             an Upgrade with a dataless Comp
+                                          waiting 64 cycles or more for its
+                                          snoop responses
+H2    ``cov_h2_write_unique_held``        the same for a WriteUnique
+H3    ``cov_h3_victim_next_lookup``       an S3 lookup of the line that the
+                                          previous S3 moved to the BIB
+H3    ``cov_h3_victim_next_nonalloc``     the same for a ReadOnce,
+                                          WriteUnique, WriteBack or Evict
+H4    ``cov_h4_write_back_behind_ack``    a WriteBack waiting in the holding
+                                          buffer while its node has a
+                                          tracker entry that waits for
+                                          CompAck
+H5    ``cov_h5_evict_b2b``                evictions to the BIB in two
+                                          consecutive cycles
+H6    ``cov_h6_read_strobes``             a ReadShared accepted with strobes
+                                          set
+H6    ``cov_h6_write_back_strobes``       a WriteBack accepted with strobes
+                                          not all set
+H7    ``cov_h7_two_finish_parked``        two BIB entries finishing in one
+                                          cycle while a request is parked on
+                                          one of them
+H8    ``cov_h8_full_again``               a lookup parking on the full BIB
+                                          whose previous lookup did too, so
+                                          that it was woken and lost the
+                                          entry
+H8    ``cov_h8_set_again``                the same for a set with every way
+                                          busy
+H9    ``cov_h9_last_entry_b2b``           the second of two back-to-back
+                                          evictions taking the last free BIB
+                                          entry
+H10   ``cov_h10_write_unique_cmp_stall``  a WriteUnique's Comp held by
+                                          ``m_cmp`` backpressure while a new
+                                          request takes a tracker entry
+H11   ``cov_h11_write_back_then_read``    a ReadShared linked behind a
+                                          WriteBack of the same node
+====  ==================================  ====================================
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -1205,10 +1402,10 @@ Not verified yet
 
 * Per-class tracker quotas and BIB caps are not built, so nothing tests
   them. The port checker only checks that all room bits are equal.
-* Filter errors cannot be injected from the ports, so no top-level test
-  reaches the corrected and uncorrectable filter paths, ``ECC_CORR`` or
-  ``ERR_FILTER_UNCORR``. Only the pipeline unit bench plants errors, by
-  writing the filter RAM directly.
+* Filter errors are injected only in exact mode, one request at a time, so
+  no test plants one under random traffic or into a row that a waiting
+  request looks up.
+* Counter saturation at 0xFFFFFFFF is not reached by any test.
 * ``hn_protocol_errors`` covers every protocol error but
   ``ERR_SRSP_DIRTY_TWICE``, which the ports cannot reach. A snoop of a line
   that the filter holds as unique has a single target, so a second dirty
@@ -1216,8 +1413,9 @@ Not verified yet
   data to a snoop of a Shared line logs ``ERR_SRSP_DIRTY_SHARED``. The
   second-dirty rule, with the first line kept, is checked only in the snoop
   unit bench.
-* Coverage of the home node RTL has not been measured. ``make coverage``
-  covers the slice only.
+* Some cover points of the home node are not reached by any test yet. They
+  are listed in Sign-off, section Home node results, with the case that
+  would reach each.
 * There are no formal proofs of the home node.
 * In ``tb_hn`` a memory model stands behind the home node. The two blocks
   are tested together in ``tb_hn_slc`` (see Home node in front of the
