@@ -734,7 +734,9 @@ class able to take one. A software write that lowers its class's
 ``BIB_QUOTA.MAX`` can lengthen that wait until the class drains. The
 reservation goes to the oldest waiting request and is never given to a
 younger one while an older one waits, so a waiting request holds it after at
-most the requests older than it, 63 at the most, have held it. Between a
+most the current holder and the requests older than it, 63 at the most,
+have held it. An older request that starts to wait while a younger one holds
+the reservation waits for that holder too. Between a
 release and the next assignment there is one cycle in which lookups are not
 held back. A reset clears the reservation and every wait.
 
