@@ -23,6 +23,12 @@ PROOFS = {
                    "s3_inst_bypass_next", "s3_inst_bypass_reg"],
         "seq": 3,
     },
+    "m84": {
+        "top": "atc_hn_issue",
+        "files": ["atc_hn_issue.v"],
+        "differ": ["cls_any_idx"],
+        "seq": 1,
+    },
 }
 
 SCRIPT = """\
