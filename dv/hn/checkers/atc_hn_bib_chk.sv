@@ -124,6 +124,34 @@ module atc_hn_bib_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_valid |-> valid_reg[aw_idx] && state_reg[aw_idx] == ST_WRITE && aw_laddr == laddr_reg[aw_idx]);
 
+  // Write offers go round-robin: a new offer is the first waiting entry
+  // after the one taken last
+  logic [ 3:0] aw_last;
+  logic        aw_held;
+  logic [15:0] aw_waiting;
+
+  always_comb
+    for (int i = 0; i < 16; i++) aw_waiting[i] = valid_reg[i] && state_reg[i] == ST_WRITE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_last <= 4'd15;
+      aw_held <= 1'b0;
+    end else begin
+      if (aw_valid && aw_ready) aw_last <= aw_idx;
+      aw_held <= aw_valid && !aw_ready;
+    end
+  end
+
+  function automatic logic [3:0] next_waiting(logic [15:0] waiting, logic [3:0] after);
+    for (int k = 1; k <= 16; k++) if (waiting[4'(after + k)]) return 4'(after + k);
+    return after;
+  endfunction
+
+  a_aw_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid && !aw_held |-> aw_idx == next_waiting(aw_waiting, aw_last));
+
   a_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_valid && !aw_ready |=> aw_valid && $stable(

@@ -46,6 +46,7 @@ package atc_hn_tb_quota_tests_pkg;
     task run(string name);
       case (name)
         "hn_room_quota": test_room_quota();
+        "hn_room_quota.all_classes": test_room_quota_all();
         "hn_room_ignored": test_room_ignored();
         "hn_slice_room": test_slice_room();
         "hn_isolation": test_isolation();
@@ -334,6 +335,29 @@ package atc_hn_tb_quota_tests_pkg;
       if (peak[0] != trk_max[0] || peak[2] != trk_max[2])
         env.error($sformatf("classes 0 and 2 peaked at %0d and %0d entries, the test needs them at MAX",
                             peak[0], peak[2]));
+    endtask
+
+    // Test 1b: every class at a small maximum, two nodes a class
+    task test_room_quota_all();
+      int ops = plusarg("OPS", 6);
+      start(0);
+      for (int c = 0; c < HN_CLASSES; c++) set_trk_quota(c, 1, 2);
+      random_setup(plusarg("LINES", 96), 16, 16, ops);
+      foreach (env.nodes[n]) begin
+        env.nodes[n].classes.delete();
+        env.nodes[n].classes.push_back(n % HN_CLASSES);
+        env.nodes[n].max_open = 4;
+      end
+      env.follow_room = 1;
+      start_watch(1);
+      wait_ops_done();
+      env.wait_quiet();
+      watching = 0;
+      report_watch("hn_room_quota.all_classes");
+      if (room_low_checks == 0) env.error("no class ever met its quota, so no room bit was checked low");
+      foreach (peak[c])
+        if (peak[c] != trk_max[c])
+          env.error($sformatf("class %0d peaked at %0d entries, the test needs it at MAX %0d", c, peak[c], trk_max[c]));
     endtask
 
     // Test 2: the example of Acceptance and room, with requests that ignore the room bits
