@@ -26,7 +26,7 @@ PROOFS = {
     "m84": {
         "top": "atc_hn_issue",
         "files": ["atc_hn_issue.v"],
-        "differ": ["cls_any_idx"],
+        "differ": ["cls_any_idx", "cls_pick_idx"],
         "seq": 1,
     },
 }
