@@ -13,9 +13,10 @@ each, and its known issues hold no data corruption and no hang.
 
 The repository also holds a second block, the snoop-filter home node
 (`atc_hn`), which sits in front of a slice as the point of coherence for 16
-caching cores with MESI caches and 16 non-caching requesters. Its main path
-is built and tested end to end; its class quotas, filter error injection,
-counters and sign-off are not built yet (see "Home node" below).
+caching cores with MESI caches and 16 non-caching requesters. Every feature of
+its specification is built and tested, with the slice behind it in a test
+as well; its layout, equivalence checks and proofs are not done yet (see
+"Home node" below).
 
 ```
         s_axi (512b, class on AxUSER)   room bits              s_apb
@@ -123,36 +124,39 @@ are in `sw/atc_hn_regs.h`.
 | Feature | State |
 |---|---|
 | Seven requests (ReadShared, ReadUnique, Upgrade, ReadOnce, WriteUnique, WriteBack, Evict) and three snoops, with the decision table of the specification | built |
-| Inclusive snoop filter (1024 sets of 16 ways at full size), NRU victims, same-set forwarding, SECDED per way | built |
+| Inclusive snoop filter (1024 sets of 16 ways at full size), NRU victims, same-set forwarding, SECDED per way with error injection | built |
 | 64-entry tracker with per-line queues, parks and wake-ups; 16-entry back-invalidation buffer | built |
-| Completions after every snoop response, CompAck, retire rules, request, slice and protocol errors logged | built |
+| Per-class tracker reserves and maxima with registered room bits, a holding buffer that lets other classes pass, per-class BIB quotas | built |
+| One reservation that bounds every wait for a way or a BIB entry | built |
+| Completions after every snoop response, CompAck, retire rules, request, slice and protocol errors logged without loss | built |
 | Per-slot slice accesses issued by the slice's per-class room bits | built |
-| APB registers: status, error log, interrupt, ECC count | built |
-| Per-class tracker quotas and room bits, per-class BIB cap | not built (every room bit is equal) |
-| Filter error injection, event counters | not built |
+| APB registers: quotas, event counters, error log, ECC counts, injection, interrupt, status | built |
+| Tests with the real slice behind the home node | done (`make test-hn-slc`) |
 | Synthesis of the full-size home node | done |
-| Line, branch and cover point coverage of the home node | measured, 24 of 105 cover points missed (`doc/signoff.rst`) |
-| Layout, equivalence, proofs of the home node; the slice behind it in a test | not done |
+| Line, branch and cover point coverage of the home node | done (`make coverage`) |
+| Layout, equivalence, gate-level run and proofs of the home node | not done |
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Cycles added to a ReadShared that needs no snoop (request to AR, plus R to completion) | at most 8 | 8 | `make test` (`hn_perf_latency`) |
 | m_cmp busy, 20,000 cycles of ReadOnce and ReadShared of shared lines, slice at 20 cycles | at least 95% | 100.0% | `make test` (`hn_perf_cmp`) |
 | Allocations a cycle with the filter full, holders answering 10 cycles after the snoop | at least 0.5 | 1.00 | `make test` (`hn_perf_alloc`) |
-| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +76.9 ps (filter RAM read through SECDED correction and tag compare to `s3_hit`) | `make synth-hn` |
-| Worst setup slack before buffering, same run | | -494.4 ps (slice room bits through the write slot pick to the data buffer read) | `make synth-hn` |
-| Cells and area, full size | | 380,524 cells (73,617 registers, 304 register file macros), 124,237 um2 (69,714 um2 of it macros) | `make synth-hn` |
-| Home node RTL line and branch coverage over its test list (`SET_W` 2) | at least 90%, every cover point | 99.7% lines, 99.7% branches, 81 of 105 cover points | `make coverage` |
+| Isolation: p99 of a protected class's ReadShared, s_req to m_cmp, beside a ReadUnique streamer that back-invalidates on every request | at most 36 cycles, as many completions as alone | 28 cycles with and without the streamer, 5,073 completions in both runs | `make test` (`hn_isolation`) |
+| Wait of a request parked on a full BIB or a busy set while another class streams allocations | served at the first free or retire after it holds the reservation | served at the first BIB free, the first retire in its set, or the first free of its own class at its quota, 8 to 10 cycles after it | `make test` (`hn_bounded_wait.*`) |
+| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +57.6 ps (tracker retire to the intake's quota reserve sum; next, slice room bits to the data buffer at +60.6 ps) | `make synth-hn` |
+| Worst setup slack before buffering, same run | | -484.9 ps (slice room bits through the write slot pick to the data buffer read) | `make synth-hn` |
+| Cells and area, full size | | 388,810 cells (75,061 registers, 304 register file macros), 126,400 um2 (69,714 um2 of it macros) | `make synth-hn` |
+| Home node RTL line and branch coverage over its test list (`SET_W` 2) | at least 90%, every cover point | 100.0% lines, 99.7% branches (741 of 741, 305 of 306), every cover point | `make coverage` |
 
-The three test figures were measured on the two-bit filter build
-(`SET_W` 2), in Verilator and in the event simulator, with the same result.
-As for the slice, the slack to quote is the synthesis estimate, which adds
-the buffers, wires and clock tree that layout will bring. The figure before
-buffering is far worse because wide nets such as the room bits' fan-out
-carry no buffers yet. The home node is synthesized against
-`syn/atc_hn.sdc`, which budgets its ports like the slice's.
-The Murphi models of the home node (`make model`) pass; what each leaves
-out is in `doc/models.rst`.
+The test figures were measured on the two-bit filter build (`SET_W` 2), in
+Verilator and in the event simulator. As for the slice, the slack to quote
+is the synthesis estimate, which adds the buffers, wires and clock tree that
+layout will bring. The figure before buffering is far worse because wide
+nets such as the room bits' fan-out carry no buffers yet. The home node is
+synthesized against `syn/atc_hn.sdc`, which budgets its ports like the
+slice's, at the RTL of commit e5da700. The Murphi models of the home node
+(`make model`) pass, the pipeline model with the reservation; what each
+leaves out is in `doc/models.rst`.
 
 ## Documents
 
