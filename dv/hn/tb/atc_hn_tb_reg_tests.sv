@@ -29,6 +29,8 @@ package atc_hn_tb_reg_tests_pkg;
         "hn_regs_quota": test_regs_quota();
         "hn_filter_inject.single": test_filter_inject(0);
         "hn_filter_inject.double": test_filter_inject(1);
+        "hn_filter_inject.b2b_single": test_filter_inject_b2b(0);
+        "hn_filter_inject.b2b_double": test_filter_inject_b2b(1);
         "hn_slice_errors_all": test_slice_errors_all();
         "hn_error_burst": test_error_burst();
         "hn_reset_busy": test_reset_busy();
@@ -322,6 +324,51 @@ package atc_hn_tb_reg_tests_pkg;
       end
       env.wait_cycles(2);
       if (env.vif.irq) env.error($sformatf("%s: irq still high after clearing", what));
+    endtask
+
+    // Filter ECC through the forwarded rows: requests of one set presented in
+    // consecutive cycles, so the lookups right behind the injecting write find
+    // the error before the RAM holds it. The error goes into an invalid way,
+    // so no line loses its coherence, and exactly one lookup finds it.
+    task test_filter_inject_b2b(bit double_bit);
+      atc_hn_request t[$];
+      int set = 1;
+      int way = 15;
+      bit [31:0] value = 32'(way) << 4;
+      string what = double_bit ? "double error, lookups back to back" : "single error, lookups back to back";
+      start(0);
+      large_caches();
+      env.snp_ready_pct = 100;
+      env.cmp_ready_pct = 100;
+      env.reg_write(REG_IRQ_MASK, 32'h3);
+      value[double_bit ? 1 : 0] = 1'b1;
+      env.reg_write(REG_FILTER_INJECT, value);
+      for (int n = 0; n < 6; n++) t.push_back(env.nodes[n].issue(REQ_READ_SHARED, fresh(set)));
+      foreach (t[i]) wait_done(t[i]);
+      env.wait_quiet();
+      env.expect_reg(REG_FILTER_INJECT, 32'h3, 0, {what, ", FILTER_INJECT after use"});
+      if (!double_bit) begin
+        env.expect_reg(REG_ECC_CORR, '1, 1, {what, ", ECC_CORR"});
+        env.expect_reg(REG_ECC_UNCORR, '1, 0, {what, ", ECC_UNCORR"});
+        env.expect_reg(REG_IRQ_STATUS, 32'h3, 32'h2, {what, ", IRQ_STATUS"});
+        env.expect_reg(REG_ERR_COUNT, '1, 0, {what, ", ERR_COUNT"});
+        env.reg_write(REG_IRQ_STATUS, 32'h2);
+      end else begin
+        env.expect_reg(REG_ECC_UNCORR, '1, 1, {what, ", ECC_UNCORR"});
+        env.expect_reg(REG_ECC_CORR, '1, 0, {what, ", ECC_CORR"});
+        expect_error_log(ERR_FILTER_UNCORR, 0, way, env.line_addr(39'(set)) & ~48'h1FF, 1);
+        clear_error_log();
+      end
+
+      // The model follows injected errors in its exact mode only, so the
+      // counters start afresh for the end-of-test check
+      env.clear_counters();
+      t.delete();
+      for (int n = 0; n < 6; n++) t.push_back(env.nodes[6 + n].issue(REQ_READ_SHARED, fresh(set)));
+      foreach (t[i]) wait_done(t[i]);
+      env.wait_quiet();
+      env.expect_reg(REG_ECC_CORR, '1, 0, {what, ", ECC_CORR after the row was written back"});
+      env.expect_reg(REG_ECC_UNCORR, '1, 0, {what, ", ECC_UNCORR after the row was written back"});
     endtask
 
     task test_filter_inject(bit double_bit);
