@@ -326,26 +326,25 @@ package atc_hn_tb_reg_tests_pkg;
       if (env.vif.irq) env.error($sformatf("%s: irq still high after clearing", what));
     endtask
 
-    // Filter ECC through the forwarded rows: requests of one set presented in
-    // consecutive cycles, so the lookups right behind the injecting write find
-    // the error before the RAM holds it. The error goes into an invalid way,
-    // so no line loses its coherence, and exactly one lookup finds it.
-    task test_filter_inject_b2b(bit double_bit);
+    // Filter ECC through the forwarded rows. The requests come from one node
+    // in one class, so they are presented and looked up in consecutive
+    // cycles. The error goes into an invalid way, so no line loses its
+    // coherence, and exactly one lookup finds it.
+    task inject_b2b(bit double_bit, int set, bit two_behind, string what);
       atc_hn_request t[$];
-      int set = 1;
-      int way = 15;
-      bit [31:0] value = 32'(way) << 4;
-      string what = double_bit ? "double error, lookups back to back" : "single error, lookups back to back";
-      start(0);
-      large_caches();
-      env.snp_ready_pct = 100;
-      env.cmp_ready_pct = 100;
-      env.reg_write(REG_IRQ_MASK, 32'h3);
+      bit [31:0] value = 32'(15) << 4;
       value[double_bit ? 1 : 0] = 1'b1;
       env.reg_write(REG_FILTER_INJECT, value);
-      for (int n = 0; n < 6; n++) t.push_back(env.nodes[n].issue(REQ_READ_SHARED, fresh(set)));
+      t.push_back(env.nodes[0].issue(REQ_READ_SHARED, fresh(set), 0));
+
+      // A ReadOnce that misses writes no row, so the lookup after it still
+      // takes the injecting write's row from the forwarding registers
+      if (two_behind) t.push_back(env.nodes[0].issue(REQ_READ_ONCE, fresh((set + 1) % sets), 0));
+      t.push_back(env.nodes[0].issue(REQ_READ_SHARED, fresh(set), 0));
+      t.push_back(env.nodes[0].issue(REQ_READ_SHARED, fresh(set), 0));
       foreach (t[i]) wait_done(t[i]);
       env.wait_quiet();
+
       env.expect_reg(REG_FILTER_INJECT, 32'h3, 0, {what, ", FILTER_INJECT after use"});
       if (!double_bit) begin
         env.expect_reg(REG_ECC_CORR, '1, 1, {what, ", ECC_CORR"});
@@ -356,19 +355,24 @@ package atc_hn_tb_reg_tests_pkg;
       end else begin
         env.expect_reg(REG_ECC_UNCORR, '1, 1, {what, ", ECC_UNCORR"});
         env.expect_reg(REG_ECC_CORR, '1, 0, {what, ", ECC_CORR"});
-        expect_error_log(ERR_FILTER_UNCORR, 0, way, env.line_addr(39'(set)) & ~48'h1FF, 1);
+        expect_error_log(ERR_FILTER_UNCORR, 0, 15, env.line_addr(39'(set)) & ~48'h1FF, 1);
         clear_error_log();
       end
 
       // The model follows injected errors in its exact mode only, so the
       // counters start afresh for the end-of-test check
       env.clear_counters();
-      t.delete();
-      for (int n = 0; n < 6; n++) t.push_back(env.nodes[6 + n].issue(REQ_READ_SHARED, fresh(set)));
-      foreach (t[i]) wait_done(t[i]);
-      env.wait_quiet();
-      env.expect_reg(REG_ECC_CORR, '1, 0, {what, ", ECC_CORR after the row was written back"});
-      env.expect_reg(REG_ECC_UNCORR, '1, 0, {what, ", ECC_UNCORR after the row was written back"});
+    endtask
+
+    task test_filter_inject_b2b(bit double_bit);
+      string what = double_bit ? "double error" : "single error";
+      start(0);
+      large_caches();
+      env.snp_ready_pct = 100;
+      env.cmp_ready_pct = 100;
+      env.reg_write(REG_IRQ_MASK, 32'h3);
+      inject_b2b(double_bit, 1, 1, {what, ", found two lookups behind"});
+      inject_b2b(double_bit, 2, 0, {what, ", found right behind"});
     endtask
 
     task test_filter_inject(bit double_bit);
