@@ -94,10 +94,13 @@ home node test run in both simulators in CI.
 Mutants
 -------
 
-Every mutant in the runs is killed or proved equivalent, apart from one
-waived with its reason in ``doc/mutants.rst`` (m33). The equivalence of m04
-is proved with Yosys's equivalence passes, because the equivalence checker
-gave no answer on it in three runs.
+Every mutant in the runs is killed or proved equivalent, apart from two
+waived with their reasons in ``doc/mutants.rst``: m33 in the slice and m78
+in the home node's BIB, whose write pointer never decides a pick in the
+home node. The equivalence of m04 is proved with Yosys's equivalence
+passes, because the equivalence checker gave no answer on it in three runs.
+m84 (issue arbiter) is proved the same way, and the equivalence checker
+was not run on it.
 
 Features not built yet
 ----------------------

@@ -339,6 +339,43 @@ the testbench, never to the design:
 The four rows were run again with ``run.py --record`` and are recorded as
 killed at the commits the table gives. All 20 home node rows are killed.
 
+Units that landed after that draw (the class quotas in the intake and the
+BIB, the reservation and the issue arbiter, the counters and the filter
+error injection) got their share by a second later draw of ten rows, m77 to
+m86 (``draw.py --block hn --add --seed 20261237 --control 5 --datapath 5``
+over ``atc_hn_resv.v``, ``atc_hn_issue.v``, ``atc_hn_regs_counters.v``,
+``atc_hn_intake.v``, ``atc_hn_bib.v`` and ``atc_hn_pipe.v``), committed
+before any run. Seven lines fell in the filter pipeline, one each in the BIB
+and the issue arbiter, and none in the other files. The same changes took
+the lines of m62 and m67 (intake) and m70 (filter pipeline) out of the RTL,
+so those rows are recorded as gone.
+
+The first run, at commit 7116daa against the unit tests of the table of
+unit files, killed m77, m79, m80 and m82 and left six alive. Each survivor
+was then met without touching the design:
+
+* m83 and m85 (filter pipeline) are killed by the pipeline checker in
+  ``hn_set_b2b`` and ``hn_random.few_lines``, which reach back-to-back
+  lookups, and m86 in ``hn_perf_alloc``, where consecutive lookups of
+  different sets forward the NRU row.
+* m81 only matters when the lookup two behind an injecting write takes its
+  row from the forwarding registers. ``hn_filter_inject.b2b_single`` and
+  ``.b2b_double`` were written for it: a lookup that writes no row sits
+  between the injecting write and the next lookup of the set. The pipeline
+  checker kills m81 there.
+* m84 gives the arbiter's lowest-class index a default of 15 instead of 0.
+  The default is read only when no class asks, and then no entry is
+  picked. ``equiv.py`` proves every other signal of ``atc_hn_issue`` equal
+  with Yosys's equivalence passes; the team's equivalence checker was not
+  run on it.
+* m78 moves the BIB's write pointer onto the entry just served instead of
+  past it. In the home node the memory manager takes every BIB write offer
+  in the cycle it is made, and at most one BIB entry starts to write a
+  cycle, so the pointer never decides between two waiting entries. The BIB
+  checker now asserts the round-robin order of the offers, but no test can
+  reach a second waiting entry. The row is waived, the second waiver of the
+  project beside m33. No proof was run.
+
 
 Table
 -----
@@ -787,7 +824,7 @@ Table
      - ``push = in_fire && !take_in;``
      - ``push = in_fire && take_in;``
      - hn_errors_request
-     - killed
+     - gone
    * - m63
      - control
      - ``atc_hn_tracker.v:431``
@@ -822,7 +859,7 @@ Table
      - ``entry_reg[1] <= entry_next[1];``
      - ``entry_reg[0] <= entry_next[1];``
      - hn_random.few_lines
-     - killed
+     - gone
    * - m68
      - datapath
      - ``atc_hn_pipe.v:433``
@@ -843,7 +880,7 @@ Table
      - ``uncorr_c = same_row ? {HN_WAYS{1'b0}} : s3_uncorr_reg;``
      - ``uncorr_c = same_row ? {HN_WAYS{1'b1}} : s3_uncorr_reg;``
      - hn_set_b2b
-     - killed
+     - gone
    * - m71
      - datapath
      - ``atc_hn_memif.v:261``
@@ -885,4 +922,74 @@ Table
      - ``s3_park_oh = s3_oh & {N{!s3_active}};``
      - ``s3_park_oh = s3_oh & {N{s3_active}};``
      - hn_random.few_lines
+     - killed
+   * - m77
+     - control
+     - ``atc_hn_pipe.v:520``
+     - ``touch  = active && (dec_alloc || hit_any);``
+     - ``touch  = active || (dec_alloc || hit_any);``
+     - hn_decision_table
+     - killed
+   * - m78
+     - control
+     - ``atc_hn_bib.v:180``
+     - ``aw_ptr_next = aw_pick + 1'b1;``
+     - ``aw_ptr_next = aw_pick + 1'b0;``
+     - hn_random.few_lines
+     - waived
+   * - m79
+     - control
+     - ``atc_hn_pipe.v:605``
+     - ``snp_req_valid = 1'b0;``
+     - ``snp_req_valid = 1'b1;``
+     - hn_decision_table
+     - killed
+   * - m80
+     - control
+     - ``atc_hn_pipe.v:586``
+     - ``assign bib_alloc_valid = active && dec_alloc && evict;``
+     - ``assign bib_alloc_valid = active && dec_alloc || evict;``
+     - hn_decision_table
+     - killed
+   * - m81
+     - control
+     - ``atc_hn_pipe.v:406``
+     - ``s3_corr_next = s2_valid_reg && (s2_fwd ? fwd_inj_reg && !fwd_inj_double_reg : |dec_corr);``
+     - ``s3_corr_next = s2_valid_reg && (s2_fwd ? fwd_inj_reg && fwd_inj_double_reg : |dec_corr);``
+     - hn_filter_inject.b2b_single
+     - killed
+   * - m82
+     - datapath
+     - ``atc_hn_pipe.v:579``
+     - ``init_set_next  = init_done_reg ? init_set_reg : init_set_reg + 1'b1;``
+     - ``init_set_next  = init_done_reg ? init_set_reg : init_set_reg - 1'b1;``
+     - hn_decision_table
+     - killed
+   * - m83
+     - datapath
+     - ``atc_hn_pipe.v:644``
+     - ``fwd_row_next = row_new & ~way_mask(inj_double_way);``
+     - ``fwd_row_next = row_new | ~way_mask(inj_double_way);``
+     - hn_set_b2b
+     - killed
+   * - m84
+     - datapath
+     - ``atc_hn_issue.v:77``
+     - ``cls_any_idx   = {HN_CLS_W{1'b0}};``
+     - ``cls_any_idx   = {HN_CLS_W{1'b1}};``
+     - hn_random.few_lines
+     - equivalent
+   * - m85
+     - datapath
+     - ``atc_hn_pipe.v:556``
+     - ``nru_new = {HN_WAYS{1'b0}};``
+     - ``nru_new = {HN_WAYS{1'b1}};``
+     - hn_random.few_lines
+     - killed
+   * - m86
+     - datapath
+     - ``atc_hn_pipe.v:425``
+     - ``nru_c = (s3_ahead_set_reg && fwd_nru_valid_reg) ? fwd_nru_reg : s3_nru_reg;``
+     - ``nru_c = (s3_ahead_set_reg || fwd_nru_valid_reg) ? fwd_nru_reg : s3_nru_reg;``
+     - hn_perf_alloc
      - killed
