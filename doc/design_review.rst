@@ -402,9 +402,9 @@ scheme was changed to the single reservation before its RTL was written.
        installed. The specification states this among the requester rules.
      - ``hn_compack_wb_buffer`` (requester models that write back only to
        make room for fills, with one-entry write-back buffers, under random
-       traffic that keeps the tracker full; class maxima of 1 and 2 join
-       the test when per-class tracker quotas are built); the message model
-       with a one-entry write-back buffer
+       traffic that keeps the tracker full) and
+       ``hn_compack_wb_buffer.class_max`` (the same with class maxima of 1
+       and 2); the message model with a one-entry write-back buffer
    * - H5
      - With silent clean drops the filter runs full, so every allocation
        evicts and holds a BIB entry for a snoop round trip, and a dirty

@@ -1063,224 +1063,238 @@ CI runs the tests of ``dv/hn/tests/list.txt`` through ``make test-hn`` (part
 of ``make test``) in Verilator and in the event simulator. Exact mode is
 marked in the table.
 
-============================  ================================================
-Test                          What it checks
-============================  ================================================
-hn_smoke                      Exact mode. ID and CONFIG, then one line
-                              through a miss, a shared read, an Upgrade, a
-                              ReadOnce of an M line, a WriteUnique, a
-                              WriteBack and an Evict, each step checked for
-                              its snoop, slice access and completion
-hn_smoke.full_size            The same at ``SET_W`` 10
-hn_decision_table             Exact mode. Every reachable cell of the
-                              decision table, from caching and non-caching
-                              nodes and with stale presence bits, then every
-                              line read once more to see that no state leaked
-hn_wb_race.snp_shared         Exact mode. A WriteBack held at the
-                              interconnect while a ReadShared snoops its line
-                              arrives after the snoop and gets a plain Comp
-hn_wb_race.snp_invalidate     As above behind a ReadUnique, after the owner
-                              changed again, and after a WriteUnique removed
-                              the filter entry
-hn_wb_race.snp_once           As above behind a ReadOnce, after which the
-                              WriteBack still writes the slice
-hn_evict_race                 Exact mode. A held Evict arrives after a
-                              ReadUnique, a ReadShared or a WriteUnique took
-                              its line
-hn_upgrade_lost               Exact mode. A held Upgrade whose S copy was
-                              invalidated by another Upgrade or a
-                              WriteUnique gets CompData, with and without
-                              other sharers
-hn_backinv_wb_pending         A back-invalidation meets a WriteBack of the
-                              same line that is still owed, with snoop
-                              answers at once and after 150 cycles. The
-                              slice must end with the latest data
-hn_set_b2b                    Sixteen requests to distinct lines of one set
-                              back to back: allocations, SnpShared to each
-                              line's single owner, then evictions with
-                              WriteUniques mixed in
-hn_line_order                 Six requests to one line from different nodes
-                              and classes released together, and a
-                              WriteBack followed by a ReadShared of the same
-                              line from one node in two classes
-hn_held_snoop                 Sharers that answer after 400 cycles: neither
-                              the Upgrade's Comp nor the WriteUnique's slice
-                              write and Comp may come before the response
-hn_victim_b2b                 A request for the NRU victim line zero to
-                              three cycles after the allocation that evicts
-                              it is accepted, and the back-invalidation of
-                              way 0
-hn_compack_wb_buffer          Random traffic with two-line caches and a
-                              one-entry write-back buffer used only to make
-                              room for fills, snoop delays up to 40 cycles,
-                              so fills wait and snoops find lines in the fill
-                              and write-back buffers
-hn_random.few_lines           Random traffic of 16 caching and 6 non-caching
-                              nodes over 96 lines in three classes a node,
-                              ``m_snp`` and ``m_cmp`` ready 70 % of the time
-hn_random.noncaching          As above with 8 caching and 16 non-caching
-                              nodes
-hn_random.full_size           ``SET_W`` 10, 4096 lines, 64-line caches,
-                              150 requests a node
-hn_errors_request             Exact mode. A wrong slice, caching-only opcodes
-                              from a non-caching node and the undefined
-                              opcode: error completion, ERR_INFO, ERR_ADDR,
-                              ERR_COUNT, ``irq`` through IRQ_MASK, the line
-                              untouched afterwards
-hn_slice_errors               Exact mode. Slice read errors give CompData I
-                              with the error bit and no CompAck, write errors
-                              a Comp with the error bit for WriteUnique and
-                              WriteBack, both logged with the slot, other
-                              lines unaffected
-hn_perf_latency               Exact mode. ReadShared without a snoop on 16
-                              lines, as a miss and as a shared hit: request
-                              to AR plus R to ``m_cmp`` must be at most 8
-                              cycles
-hn_perf_cmp                   ReadOnce of new lines and ReadShared of shared
-                              lines: CompData in at least 95 % of 20,000
-                              cycles, and no snoop in that window
-hn_perf_alloc                 The filter full of clean lines, snoops
-                              answered after 10 cycles: at least 10,000
-                              allocations in 20,000 cycles, each with a
-                              back-invalidation
-hn_cex_victim_nonalloc        The pipeline model's H3 case with requests that
-                              do not allocate: a WriteBack, ReadOnce,
-                              WriteUnique or Evict of a line 1 to 4 cycles
-                              after its eviction waits for the BIB entry
-hn_cex_retire_wake            The pipeline model's lost wake-up: every way of
-                              a set busy, an allocation looked up while a
-                              way's transaction retires 0 to 13 cycles later
-                              must complete, and evicts that way's line
-hn_cex_forward_free           The pipeline model's forwarding case: an
-                              allocation 1 to 3 cycles behind a WriteBack
-                              that frees a way takes that way and evicts
-                              nothing
-hn_bib_two_frees              Design review H7: a dirty BIB entry's B and a
-                              clean entry's last response in one cycle, with
-                              a request parked on the clean line
-hn_reset_mid                  Reset twice in random traffic: outputs and room
-                              low in reset, ports closed until READY, READY
-                              in time, a request taken in the first cycle of
-                              room and of ``s_req_ready``
-hn_protocol_errors            Exact mode. Snoop responses with no snoop
-                              outstanding, from a non-target and from a
-                              target that already answered are dropped, and
-                              dirty data from one or two sharers of a Shared
-                              line counts as their answer and is discarded.
-                              CompAcks to a free entry, to an error
-                              completion's entry and a second CompAck are
-                              dropped. Each case checks ERR_INFO, ERR_ADDR,
-                              ERR_COUNT and IRQ_STATUS, the touched request's
-                              completion and data, and a later request
-hn_room_quota                 Tracker quotas on four classes (reserves 4, 2,
-                              1 and 10, maxima 8, 64, 3 and 20) under random
-                              traffic, presented only with the class's room
-                              bit high. Every cycle each room bit is
-                              checked against the quota rule on the entries
-                              the model holds, no class holds more than its
-                              MAX and ``s_req_ready`` never falls. A class
-                              at its MAX, one refused by the shared pool and
-                              one entering by its reserve alone must all be
-                              seen
-hn_room_ignored               The example under Acceptance and room: class 3
-                              at a MAX of 4, a fifth request waits and clears
-                              every room bit, class 5 of another line passes
-                              it at normal latency, a sixth stalls the
-                              channel until a class 3 CompAck, and a class 5
-                              request of the waiting line may not pass
-hn_slice_room                 One class's ``m_axi_arroom`` and
-                              ``m_axi_awroom`` bits low for 1,500 cycles:
-                              no ARVALID or AWVALID of that class, its
-                              requests wait inside, and another class's
-                              reads (at most 8 cycles added) and writes keep
-                              the latency they had before
-hn_isolation                  The isolation figure. A ReadUnique streamer at
-                              MAX 32 evicting into a full filter, and a
-                              protected class (tracker reserve 8, BIB
-                              reserve 2) reading Shared lines one in four
-                              cycles, both following the room bits. The
-                              same protected arrivals run alone first. The
-                              p99 from ``s_req`` to ``m_cmp`` must be at
-                              most 36 cycles and the completions in 20,000
-                              cycles as many as alone
-hn_bib_quota                  Class 3 at a BIB MAX of 3 waits while class 5
-                              has allocated, then holds the reservation so
-                              that class 5's next eviction waits too and a
-                              ReadOnce that needs no entry goes on. With 2
-                              entries reserved for class 7, class 3 stops at
-                              14, and class 7 takes both reserved entries
-                              after the holder is served
-hn_bounded_wait.bib           Design review H8 with the BIB full: an
-                              allocation waits while another class presents
-                              an allocation every cycle around each BIB
-                              free. The waiting request must take the first
-                              free entry, three rounds
-hn_bounded_wait.set           The same with every way of the set busy and a
-                              ReadOnce queued behind the line that retires:
-                              the waiting request must take the first way
-                              that frees
-hn_bounded_wait.quota         Design review H12: classes 2 and 4 at BIB
-                              maxima of 4 and 3 and a reserve of 9 unused.
-                              A class 4 free goes to nobody, and the next
-                              class 2 free goes to the waiting class 2
-                              request ahead of both classes' streams
+================================  ================================================
+Test                              What it checks
+================================  ================================================
+hn_smoke                          Exact mode. ID and CONFIG, then one line
+                                  through a miss, a shared read, an Upgrade, a
+                                  ReadOnce of an M line, a WriteUnique, a
+                                  WriteBack and an Evict, each step checked for
+                                  its snoop, slice access and completion
+hn_smoke.full_size                The same at ``SET_W`` 10
+hn_decision_table                 Exact mode. Every reachable cell of the
+                                  decision table, from caching and non-caching
+                                  nodes and with stale presence bits, then every
+                                  line read once more to see that no state leaked
+hn_wb_race.snp_shared             Exact mode. A WriteBack held at the
+                                  interconnect while a ReadShared snoops its line
+                                  arrives after the snoop and gets a plain Comp
+hn_wb_race.snp_invalidate         As above behind a ReadUnique, after the owner
+                                  changed again, and after a WriteUnique removed
+                                  the filter entry
+hn_wb_race.snp_once               As above behind a ReadOnce, after which the
+                                  WriteBack still writes the slice
+hn_evict_race                     Exact mode. A held Evict arrives after a
+                                  ReadUnique, a ReadShared or a WriteUnique took
+                                  its line
+hn_upgrade_lost                   Exact mode. A held Upgrade whose S copy was
+                                  invalidated by another Upgrade or a
+                                  WriteUnique gets CompData, with and without
+                                  other sharers
+hn_backinv_wb_pending             A back-invalidation meets a WriteBack of the
+                                  same line that is still owed, with snoop
+                                  answers at once and after 150 cycles. The
+                                  slice must end with the latest data
+hn_set_b2b                        Sixteen requests to distinct lines of one set
+                                  back to back: allocations, SnpShared to each
+                                  line's single owner, then evictions with
+                                  WriteUniques mixed in
+hn_line_order                     Six requests to one line from different nodes
+                                  and classes released together, and a
+                                  WriteBack followed by a ReadShared of the same
+                                  line from one node in two classes
+hn_held_snoop                     Sharers that answer after 400 cycles: neither
+                                  the Upgrade's Comp nor the WriteUnique's slice
+                                  write and Comp may come before the response
+hn_victim_b2b                     A request for the NRU victim line zero to
+                                  three cycles after the allocation that evicts
+                                  it is accepted, and the back-invalidation of
+                                  way 0
+hn_compack_wb_buffer              Random traffic with two-line caches and a
+                                  one-entry write-back buffer used only to make
+                                  room for fills, snoop delays up to 40 cycles,
+                                  so fills wait and snoops find lines in the fill
+                                  and write-back buffers
+hn_random.few_lines               Random traffic of 16 caching and 6 non-caching
+                                  nodes over 96 lines in three classes a node,
+                                  ``m_snp`` and ``m_cmp`` ready 70 % of the time
+hn_random.noncaching              As above with 8 caching and 16 non-caching
+                                  nodes
+hn_random.upgrade_owned           As ``hn_random.few_lines`` with another
+                                  seed, kept because it reaches an Upgrade of a
+                                  line the filter holds unique at the requester
+hn_random.full_size               ``SET_W`` 10, 4096 lines, 64-line caches,
+                                  150 requests a node
+hn_errors_request                 Exact mode. A wrong slice, caching-only opcodes
+                                  from a non-caching node and the undefined
+                                  opcode: error completion, ERR_INFO, ERR_ADDR,
+                                  ERR_COUNT, ``irq`` through IRQ_MASK, the line
+                                  untouched afterwards
+hn_slice_errors                   Exact mode. Slice read errors give CompData I
+                                  with the error bit and no CompAck, write errors
+                                  a Comp with the error bit for WriteUnique and
+                                  WriteBack, both logged with the slot, other
+                                  lines unaffected
+hn_perf_latency                   Exact mode. ReadShared without a snoop on 16
+                                  lines, as a miss and as a shared hit: request
+                                  to AR plus R to ``m_cmp`` must be at most 8
+                                  cycles
+hn_perf_cmp                       ReadOnce of new lines and ReadShared of shared
+                                  lines: CompData in at least 95 % of 20,000
+                                  cycles, and no snoop in that window
+hn_perf_alloc                     The filter full of clean lines, snoops
+                                  answered after 10 cycles: at least 10,000
+                                  allocations in 20,000 cycles, each with a
+                                  back-invalidation
+hn_cex_victim_nonalloc            The pipeline model's H3 case with requests that
+                                  do not allocate: a WriteBack, ReadOnce,
+                                  WriteUnique or Evict of a line 1 to 4 cycles
+                                  after its eviction waits for the BIB entry
+hn_cex_retire_wake                The pipeline model's lost wake-up: every way of
+                                  a set busy, an allocation looked up while a
+                                  way's transaction retires 0 to 13 cycles later
+                                  must complete, and evicts that way's line
+hn_cex_forward_free               The pipeline model's forwarding case: an
+                                  allocation 1 to 3 cycles behind a WriteBack
+                                  that frees a way takes that way and evicts
+                                  nothing
+hn_bib_two_frees                  Design review H7: a dirty BIB entry's B and a
+                                  clean entry's last response in one cycle, with
+                                  a request parked on the clean line
+hn_reset_mid                      Reset twice in random traffic: outputs and room
+                                  low in reset, ports closed until READY, READY
+                                  in time, a request taken in the first cycle of
+                                  room and of ``s_req_ready``
+hn_protocol_errors                Exact mode. Snoop responses with no snoop
+                                  outstanding, from a non-target and from a
+                                  target that already answered are dropped, and
+                                  dirty data from one or two sharers of a Shared
+                                  line counts as their answer and is discarded.
+                                  CompAcks to a free entry, to an error
+                                  completion's entry and a second CompAck are
+                                  dropped. Each case checks ERR_INFO, ERR_ADDR,
+                                  ERR_COUNT and IRQ_STATUS, the touched request's
+                                  completion and data, and a later request
+hn_room_quota                     Tracker quotas on four classes (reserves 4, 2,
+                                  1 and 10, maxima 8, 64, 3 and 20) under random
+                                  traffic, presented only with the class's room
+                                  bit high. Every cycle each room bit is
+                                  checked against the quota rule on the entries
+                                  the model holds, no class holds more than its
+                                  MAX and ``s_req_ready`` never falls. A class
+                                  at its MAX, one refused by the shared pool and
+                                  one entering by its reserve alone must all be
+                                  seen
+hn_room_quota.all_classes         Every class at reserve 1 and maximum 2, two
+                                  nodes a class, under the same room checks.
+                                  Every class must reach its maximum
+hn_room_ignored                   The example under Acceptance and room: class 3
+                                  at a MAX of 4, a fifth request waits and clears
+                                  every room bit, class 5 of another line passes
+                                  it at normal latency, a sixth stalls the
+                                  channel until a class 3 CompAck, and a class 5
+                                  request of the waiting line may not pass
+hn_slice_room                     One class's ``m_axi_arroom`` and
+                                  ``m_axi_awroom`` bits low for 1,500 cycles:
+                                  no ARVALID or AWVALID of that class, its
+                                  requests wait inside, and another class's
+                                  reads (at most 8 cycles added) and writes keep
+                                  the latency they had before
+hn_isolation                      The isolation figure. A ReadUnique streamer at
+                                  MAX 32 evicting into a full filter, and a
+                                  protected class (tracker reserve 8, BIB
+                                  reserve 2) reading Shared lines one in four
+                                  cycles, both following the room bits. The
+                                  same protected arrivals run alone first. The
+                                  p99 from ``s_req`` to ``m_cmp`` must be at
+                                  most 36 cycles and the completions in 20,000
+                                  cycles as many as alone
+hn_bib_quota                      Class 3 at a BIB MAX of 3 waits while class 5
+                                  has allocated, then holds the reservation so
+                                  that class 5's next eviction waits too and a
+                                  ReadOnce that needs no entry goes on. With 2
+                                  entries reserved for class 7, class 3 stops at
+                                  14, and class 7 takes both reserved entries
+                                  after the holder is served
+hn_bounded_wait.bib               Design review H8 with the BIB full: an
+                                  allocation waits while another class presents
+                                  an allocation every cycle around each BIB
+                                  free. The waiting request must take the first
+                                  free entry, three rounds
+hn_bounded_wait.set               The same with every way of the set busy and a
+                                  ReadOnce queued behind the line that retires:
+                                  the waiting request must take the first way
+                                  that frees
+hn_bounded_wait.quota             Design review H12: classes 2 and 4 at BIB
+                                  maxima of 4 and 3 and a reserve of 9 unused.
+                                  A class 4 free goes to nobody, and the next
+                                  class 2 free goes to the waiting class 2
+                                  request ahead of both classes' streams
 hn_compack_wb_buffer.class_max
-                              Design review H4 with tracker maxima of 1 and
-                              2 for the two classes in use, requests that
-                              ignore the room bits, and no class over its
-                              MAX beyond the two that the holding buffer
-                              takes
-hn_regs_quota                 Reset values of ``TRK_QUOTA``,
-                              ``BIB_QUOTA``, ``FILTER_INJECT`` and the
-                              counters. Quota writes up to each limit are
-                              taken, and every refused write (MAX zero or
-                              above the entry count, RESERVE above MAX,
-                              reserves summing above 63 or 15) gets PSLVERR
-                              and changes no quota. Partial PSTRB, writes to
-                              read-only registers and undefined addresses
-                              give PSLVERR and write nothing, and undefined
-                              addresses read zero. ``FILTER_INJECT`` holds
-                              what is written. Counters clear on any write,
-                              keep their value under partial strobes, and a
-                              request in the cycle of the clearing write
-                              counts after it
-hn_filter_inject.single       Exact mode. A single-bit error planted in the
-                              way that the next allocation writes, in an
-                              invalid way and in another valid way: the next
-                              lookup of the set behaves normally, and
-                              ``ECC_CORR``, ``IRQ_STATUS.ECC_CORR`` and
-                              ``irq`` follow
-hn_filter_inject.double       As above with a double-bit error: the way reads
-                              as invalid, so a ReadShared of the lost line
-                              misses and allocates that way again.
-                              ``ERR_FILTER_UNCORR`` is logged with the way
-                              and set, and ``ECC_UNCORR`` counts it
-hn_slice_errors_all           Exact mode. SLVERR and DECERR on the slice
-                              read of ReadShared, ReadUnique, an Upgrade
-                              treated as ReadUnique and ReadOnce, and on the
-                              slice write of WriteUnique (with and without
-                              merged dirty data), WriteBack, the dirty data
-                              of a ReadShared and a BIB entry: completion,
-                              ``ERR_INFO`` with the slot, ``ERR_ADDR`` and
-                              ``ERR_COUNT``
-hn_error_burst                24 ReadOnce and 24 WriteUnique, every access
-                              answered SLVERR, with R and B released
-                              together so that errors of both kinds arrive in
-                              the same cycle 24 cycles in a row.
-                              ``ERR_COUNT`` must equal the error responses
-                              and the log must hold one of the first cycle's
-hn_reset_busy                 Reset with all 64 tracker entries busy on
-                              slice reads that are never answered and the
-                              holding buffer full, then random traffic on
-                              old and new lines
-hn_reset_first_cycle          Exact mode. Three resets, each with a request
-                              waiting at the port and an APB access (ID,
-                              STATUS, a write of IRQ_MASK) in the first cycle
-                              after ``rst_n`` rises. The access completes at
-                              once, STATUS.READY is still clear, and the
-                              request is taken in the first cycle
-                              ``s_req_ready`` is high
-============================  ================================================
+                                  Design review H4 with tracker maxima of 1 and
+                                  2 for the two classes in use, requests that
+                                  ignore the room bits, and no class over its
+                                  MAX beyond the two that the holding buffer
+                                  takes
+hn_regs_quota                     Reset values of ``TRK_QUOTA``,
+                                  ``BIB_QUOTA``, ``FILTER_INJECT`` and the
+                                  counters. Quota writes up to each limit are
+                                  taken, and every refused write (MAX zero or
+                                  above the entry count, RESERVE above MAX,
+                                  reserves summing above 63 or 15) gets PSLVERR
+                                  and changes no quota. Partial PSTRB, writes to
+                                  read-only registers and undefined addresses
+                                  give PSLVERR and write nothing, and undefined
+                                  addresses read zero. ``FILTER_INJECT`` holds
+                                  what is written. Counters clear on any write,
+                                  keep their value under partial strobes, and a
+                                  request in the cycle of the clearing write
+                                  counts after it
+hn_filter_inject.single           Exact mode. A single-bit error planted in the
+                                  way that the next allocation writes, in an
+                                  invalid way and in another valid way: the next
+                                  lookup of the set behaves normally, and
+                                  ``ECC_CORR``, ``IRQ_STATUS.ECC_CORR`` and
+                                  ``irq`` follow
+hn_filter_inject.double           As above with a double-bit error: the way reads
+                                  as invalid, so a ReadShared of the lost line
+                                  misses and allocates that way again.
+                                  ``ERR_FILTER_UNCORR`` is logged with the way
+                                  and set, and ``ECC_UNCORR`` counts it
+hn_filter_inject.b2b_single       Requests of one node and class presented in
+                                  consecutive cycles. A single-bit error planted
+                                  in invalid way 15 is found by the lookup right
+                                  behind the injecting write, and by the lookup
+                                  two behind it past a ReadOnce that writes no
+                                  row. ``ECC_CORR`` counts one each time
+hn_filter_inject.b2b_double       As above with a double-bit error, counted in
+                                  ``ECC_UNCORR`` and logged once each time
+hn_slice_errors_all               Exact mode. SLVERR and DECERR on the slice
+                                  read of ReadShared, ReadUnique, an Upgrade
+                                  treated as ReadUnique and ReadOnce, and on the
+                                  slice write of WriteUnique (with and without
+                                  merged dirty data), WriteBack, the dirty data
+                                  of a ReadShared and a BIB entry: completion,
+                                  ``ERR_INFO`` with the slot, ``ERR_ADDR`` and
+                                  ``ERR_COUNT``
+hn_error_burst                    24 ReadOnce and 24 WriteUnique, every access
+                                  answered SLVERR, with R and B released
+                                  together so that errors of both kinds arrive in
+                                  the same cycle 24 cycles in a row.
+                                  ``ERR_COUNT`` must equal the error responses
+                                  and the log must hold one of the first cycle's
+hn_reset_busy                     Reset with all 64 tracker entries busy on
+                                  slice reads that are never answered and the
+                                  holding buffer full, then random traffic on
+                                  old and new lines
+hn_reset_first_cycle              Exact mode. Three resets, each with a request
+                                  waiting at the port and an APB access (ID,
+                                  STATUS, a write of IRQ_MASK) in the first cycle
+                                  after ``rst_n`` rises. The access completes at
+                                  once, STATUS.READY is still clear, and the
+                                  request is taken in the first cycle
+                                  ``s_req_ready`` is high
+================================  ================================================
 
 Every request other than a WriteUnique carries random strobes, and every
 request other than a WriteUnique or WriteBack random data, which the
