@@ -175,16 +175,12 @@ a test that moved. We have not traced which.
 Home node results
 ~~~~~~~~~~~~~~~~~
 
-Measured with ``make coverage-hn JOBS=6`` at commit 2637014, on an
-eight-core machine shared with other jobs, with the intake's class quotas,
-the new registers, the BIB class quota, filter error injection, the
-reservation and the register and error tests merged. The 33 tests of the
-``SET_W`` 2 build passed, and the two full-size tests were skipped. The
-build took 3.2 minutes of wall time and the tests 61 seconds, 10.7
-processor minutes in all. On CI's two cores we expect the home node to add
-about six minutes to the target, which has not been run on a two-core
-machine. The slice's figures, measured at commit 720d93e, are those of the
-table above, with all 49 of its points hit.
+Measured by ``make coverage`` in the final ``bash .ci/run`` of this change
+(a clean clone with an empty HOME, eight cores, commit abe6b77), over the
+46 tests of the ``SET_W`` 2 build. The two full-size tests of the list are
+skipped. The
+slice's figures are those of the table above, with all 49 of its points
+hit.
 
 ==========================  ===============  ===============
 File                        Lines            Branches
@@ -194,7 +190,7 @@ atc_hn_issue.v              25/25            18/18
 atc_hn_resv.v               15/15            8/8
 atc_hn_tracker.v            135/135          24/24
 atc_hn_decide.v             89/89            14/14
-atc_hn_pipe.v               187/189          40/40
+atc_hn_pipe.v               191/191          40/40
 atc_hn_bib.v                39/39            20/20
 atc_hn_snoop.v              45/45            42/42
 atc_hn_memif.v              52/52            77/78
@@ -203,62 +199,25 @@ atc_hn_dbuf.v               22/22            10/10
 atc_hn_regs_counters.v      20/20            8/8
 atc_hn_regs.v               82/82            22/22
 atc_hn.v                    no               code
-Total                       737/739 99.7%    305/306 99.7%
+Total                       741/741 100.0%   305/306 99.7%
 ==========================  ===============  ===============
 
-Everything that no test reaches can be reached, and each needs a test.
-
-============================  ===================================================
-Where                         What reaches it
-============================  ===================================================
-``atc_hn_pipe.v``, the        An allocation that evicts while all 16 BIB
-``OUT_PARK_FULL`` outcome     entries wait, for example 17 evictions of lines
-                              whose holders hold back their snoop responses
-``atc_hn_memif.v``, the AW    A write of BIB entry 15 (slot 79) that waits in
-pointer wrap after slot 79    the write table because AWREADY or its class's
-                              room bit is low, so again a full BIB
-============================  ===================================================
-
-Of the 105 cover points, 81 were hit, the reservation taken after a wait
-for a way and the holder served with a way and with a BIB entry among them.
-All 24 missed points need tests.
-
-=====================================  =======================================
-Missed point                           What reaches it
-=====================================  =======================================
-``cov_class_max_0`` to                 Each class held at its
-``cov_class_max_15``                   ``TRK_QUOTA.MAX``, for example with
-                                       MAX set to 2 and three requests of the
-                                       class in flight
-``cov_bib_full``, ``cov_park_full``,   A full BIB as above, then one held
-``cov_wake_full``                      response released, so that the free
-                                       wakes the parked allocation
-``cov_h8_full_again``                  Two allocations parked on the full BIB,
-                                       of which only one gets the freed entry
-``cov_resv_taken_bib``                 The reservation given to a request
-                                       that waited for a BIB entry, so again
-                                       a full BIB or a class at its
-                                       ``BIB_QUOTA.MAX``
-``cov_resv_holds_bib``,                Another request's lookup held back
-``cov_resv_holds_set``                 while the reservation is held, for a
-                                       BIB entry while one is free, and in
-                                       the holder's set
-Upgrade on Unique of the requester     An Upgrade looked up while the filter
-(decision table cell)                  holds its line as Unique of the
-                                       requester
-=====================================  =======================================
-
-The Upgrade cell was hit four times by random traffic at commit 52a663b,
-before the intake changed, and no directed test builds it. We have not
-traced which sequence of the requester models produced it.
+The one branch no test takes is the memory manager's AW pointer wrap after
+slot 79. It needs a write of BIB entry 15 that waits in the write table,
+because AWREADY or its class's room bit is low, while other writes wait
+too. Every one of the 105 cover points is hit. Three of them needed tests of
+their own: ``hn_room_quota.all_classes`` brings every class to its tracker
+maximum, ``hn_random.upgrade_owned`` is a second random seed that reaches an
+Upgrade of a line the filter holds unique at the requester, and the BIB
+points (full, park, wake-up, reservation) come from ``hn_bounded_wait.*``
+and ``hn_bib_quota``.
 
 ``hn_bib_two_frees`` does not reach the case of design review H7 inside the
 BIB, although it lines up the B and the last snoop response at the ports.
 The snoop unit hands a response to the BIB two cycles after its handshake,
 and the memory manager hands over a B in its handshake cycle, so the two
-entries finish two cycles apart. ``cov_h7_two_finish_parked`` was hit once,
-by ``hn_reset_mid``. The test should let the B come two cycles after the
-response.
+entries finish two cycles apart. ``cov_h7_two_finish_parked`` is hit by
+``hn_random.few_lines`` and ``hn_reset_busy``. The test should let the B come two cycles after the response.
 
 Formal
 ------

@@ -200,10 +200,15 @@ The register maps for software are `sw/atc_slc_regs.h` and
 
 `make synth`, `make synth-hn`, `make pnr`, `make unit`, `make test-long` and the Murphi
 models run outside CI.
-The last `bash .ci/run` in a clean clone with an empty HOME, home node
-included, passed in 31 minutes on eight cores at commit c034d25. It kept
-the cores about half busy, some 137 core-minutes in all, so we expect 70 to
-80 minutes on two cores, which has not been run. The synthesis
+The last `bash .ci/run` in a clean clone with an empty HOME, with the home
+node's quota, reservation, register, error and reset tests, the home node
+in front of the slice and the home node's coverage, passed in 38 minutes on
+eight cores at commit abe6b77 (only documents changed after it). A run
+limited to two cores (`taskset -c 6,7`) of the content before those tests
+(commit 9fbbe80), on a machine loaded by other builds, took 75 minutes up
+to the proofs, where two proof tasks ran past their 240-second wall-clock
+limit and failed. That limit is now 900 seconds. A two-core run of the
+current content has not been made. The synthesis
 slack is the tool's estimate including the buffers, wires and clock tree that
 layout will add; before that repair the worst slack is -700 ps, because
 wide nets carry no buffers yet. The 128 KiB build is laid out unit by unit
