@@ -36,19 +36,9 @@ module atc_hn_dbuf (
 );
 
   `include "atc_hn_defs.vh"
+  `include "atc_hn_slot.vh"
 
   localparam BYTE_W = 8;
-
-  // Slot index in range by construction: with bit 6 set only the low four
-  // bits count (BIB slots 64 to 79), else the low six (tracker slots), so a
-  // read never passes slot 79
-  function [HN_SID_W-1:0] slot_ix;
-    input [HN_SID_W-1:0] i;
-    begin
-      slot_ix = i[HN_SID_W-1] ? (HN_BIB_BASE | {{(HN_SID_W - HN_BIB_W) {1'b0}}, i[HN_BIB_W-1:0]}) :
-          {1'b0, i[HN_TRK_W-1:0]};
-    end
-  endfunction
 
   reg [HN_LINE_W-1:0] line_reg     [0:HN_SLOTS-1];
   reg [HN_STRB_W-1:0] strb_reg     [0:HN_SLOTS-1];
@@ -117,8 +107,8 @@ module atc_hn_dbuf (
       cmp_data_reg <= line_reg[{1'b0, cmp_rd_idx}];
     end
     if (mem_rd_en) begin
-      mem_data_reg <= line_reg[slot_ix(mem_rd_idx)];
-      mem_strb_reg <= strb_reg[slot_ix(mem_rd_idx)];
+      mem_data_reg <= line_reg[slot_index(mem_rd_idx)];
+      mem_strb_reg <= strb_reg[slot_index(mem_rd_idx)];
     end
   end
 

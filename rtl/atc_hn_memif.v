@@ -114,6 +114,7 @@ module atc_hn_memif (
 );
 
   `include "atc_hn_defs.vh"
+  `include "atc_hn_slot.vh"
 
   localparam [7:0] BURST_LEN = 8'd0;
   localparam [2:0] BURST_SIZE = 3'd6;
@@ -122,17 +123,6 @@ module atc_hn_memif (
   localparam [HN_SID_W-1:0] LAST_SLOT = HN_SLOTS - 1;
   localparam WQ_DEPTH = 4;
   localparam WQ_W = 2;
-
-  // Slot index in range by construction: with bit 6 set only the low four
-  // bits count (BIB slots 64 to 79), else the low six (tracker slots). Every
-  // read of an 80-entry table goes through it, so no index passes slot 79.
-  function [HN_SID_W-1:0] slot_ix;
-    input [HN_SID_W-1:0] i;
-    begin
-      slot_ix = i[HN_SID_W-1] ? (HN_BIB_BASE | {{(HN_SID_W - HN_BIB_W) {1'b0}}, i[HN_BIB_W-1:0]}) :
-          {1'b0, i[HN_TRK_W-1:0]};
-    end
-  endfunction
 
   // Lowest requesting slot at or after start, else the lowest one, with a
   // found flag on top
@@ -298,8 +288,8 @@ module atc_hn_memif (
   always @(posedge clk) begin
     if (ar_from_table) begin
       arid_reg <= ar_pick[HN_SID_W-1:0];
-      ar_laddr_reg <= laddr_reg[slot_ix(ar_pick[HN_SID_W-1:0])];
-      ar_cls_reg <= cls_reg[slot_ix(ar_pick[HN_SID_W-1:0])];
+      ar_laddr_reg <= laddr_reg[slot_index(ar_pick[HN_SID_W-1:0])];
+      ar_cls_reg <= cls_reg[slot_index(ar_pick[HN_SID_W-1:0])];
     end else if (ar_bypass) begin
       arid_reg <= ar_slot;
       ar_laddr_reg <= ar_laddr;
@@ -334,8 +324,8 @@ module atc_hn_memif (
   always @* begin
     if (aw_from_table) begin
       aw_load_slot  = aw_pick[HN_SID_W-1:0];
-      aw_load_laddr = laddr_reg[slot_ix(aw_pick[HN_SID_W-1:0])];
-      aw_load_cls   = cls_reg[slot_ix(aw_pick[HN_SID_W-1:0])];
+      aw_load_laddr = laddr_reg[slot_index(aw_pick[HN_SID_W-1:0])];
+      aw_load_cls   = cls_reg[slot_index(aw_pick[HN_SID_W-1:0])];
     end else if (aw_bypass_bib) begin
       aw_load_slot  = bib_slot;
       aw_load_laddr = bib_aw_laddr;
@@ -534,10 +524,10 @@ module atc_hn_memif (
   // one cycle are both reported and none is ever dropped, however many cycles
   // in a row both fail.
   assign r_err_rec = {
-    ERR_SLICE_READ, {HN_NODE_W{1'b0}}, 1'b0, r_slot, laddr_reg[slot_ix(r_slot)]
+    ERR_SLICE_READ, {HN_NODE_W{1'b0}}, 1'b0, r_slot, laddr_reg[slot_index(r_slot)]
   };
   assign b_err_rec = {
-    ERR_SLICE_WRITE, {HN_NODE_W{1'b0}}, 1'b0, b_slot, laddr_reg[slot_ix(b_slot)]
+    ERR_SLICE_WRITE, {HN_NODE_W{1'b0}}, 1'b0, b_slot, laddr_reg[slot_index(b_slot)]
   };
 
   always @(posedge clk) begin

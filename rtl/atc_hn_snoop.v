@@ -60,20 +60,10 @@ module atc_hn_snoop (
 );
 
   `include "atc_hn_defs.vh"
+  `include "atc_hn_slot.vh"
 
   localparam CNT_W = HN_SID_W + 1;
   localparam [HN_SID_W-1:0] LAST_SLOT = HN_SLOTS - 1;
-
-  // Slot index in range by construction: with bit 6 set only the low four
-  // bits count (BIB slots 64 to 79), else the low six (tracker slots). Every
-  // read of an 80-entry table goes through it, so no index passes slot 79.
-  function [HN_SID_W-1:0] slot_ix;
-    input [HN_SID_W-1:0] i;
-    begin
-      slot_ix = i[HN_SID_W-1] ? (HN_BIB_BASE | {{(HN_SID_W - HN_BIB_W) {1'b0}}, i[HN_BIB_W-1:0]}) :
-          {1'b0, i[HN_TRK_W-1:0]};
-    end
-  endfunction
 
   // Per-ID table
   reg     [ HN_SNP_OP_W-1:0] op_reg             [0:HN_SLOTS-1];
@@ -139,7 +129,7 @@ module atc_hn_snoop (
 
   // Issue
   assign fifo_empty = count_reg == {CNT_W{1'b0}};
-  assign head_id = fifo_reg[slot_ix(head_reg)];
+  assign head_id = fifo_reg[slot_index(head_reg)];
   assign out_free = !out_valid_reg || m_snp_ready;
   assign pop = out_free && !fifo_empty;
   assign bypass = out_free && fifo_empty && req_valid;
@@ -171,9 +161,9 @@ module atc_hn_snoop (
     end
     if (pop) begin
       out_id_reg <= head_id;
-      out_op_reg <= op_reg[slot_ix(head_id)];
-      out_targets_reg <= targets_reg[slot_ix(head_id)];
-      out_laddr_reg <= laddr_reg[slot_ix(head_id)];
+      out_op_reg <= op_reg[slot_index(head_id)];
+      out_targets_reg <= targets_reg[slot_index(head_id)];
+      out_laddr_reg <= laddr_reg[slot_index(head_id)];
     end else if (bypass) begin
       out_id_reg <= req_id;
       out_op_reg <= req_op;
@@ -219,18 +209,18 @@ module atc_hn_snoop (
   // in a BIB slot, which takes every byte.
   assign rsp_id_ok = rsp_id_reg <= LAST_SLOT;
   assign rsp_slot = rsp_id_ok ? rsp_id_reg : {HN_SID_W{1'b0}};
-  assign rsp_pending = rsp_id_ok ? pending_reg[slot_ix(rsp_slot)] : {HN_CNODES{1'b0}};
+  assign rsp_pending = rsp_id_ok ? pending_reg[slot_index(rsp_slot)] : {HN_CNODES{1'b0}};
   assign rsp_in_flight = rsp_pending != {HN_CNODES{1'b0}};
   assign rsp_bit = {{(HN_CNODES - 1) {1'b0}}, 1'b1} << rsp_src_reg;
   assign rsp_expected = |(rsp_pending & rsp_bit);
   assign rsp_counts = rsp_valid_reg && rsp_expected;
   assign rsp_mask_next = rsp_pending & ~rsp_bit;
-  assign rsp_dirty_shared = rsp_data_valid_reg && rsp_dirty_reg && !unique_reg[slot_ix(rsp_slot)];
-  assign rsp_dirty_twice = rsp_data_valid_reg && rsp_dirty_reg && dirty_reg[slot_ix(rsp_slot)];
+  assign rsp_dirty_shared = rsp_data_valid_reg && rsp_dirty_reg && !unique_reg[slot_index(rsp_slot)];
+  assign rsp_dirty_twice = rsp_data_valid_reg && rsp_dirty_reg && dirty_reg[slot_index(rsp_slot)];
   assign rsp_write = rsp_counts && rsp_data_valid_reg && !rsp_dirty_shared && !rsp_dirty_twice &&
-      (rsp_dirty_reg || !dirty_reg[slot_ix(rsp_slot)]);
-  assign rsp_data_next = data_reg[slot_ix(rsp_slot)] || rsp_write;
-  assign rsp_dirty_next = dirty_reg[slot_ix(rsp_slot)] || (rsp_write && rsp_dirty_reg);
+      (rsp_dirty_reg || !dirty_reg[slot_index(rsp_slot)]);
+  assign rsp_data_next = data_reg[slot_index(rsp_slot)] || rsp_write;
+  assign rsp_dirty_next = dirty_reg[slot_index(rsp_slot)] || (rsp_write && rsp_dirty_reg);
   assign rsp_done = rsp_counts && (rsp_mask_next == {HN_CNODES{1'b0}});
 
   always @* begin
@@ -322,7 +312,7 @@ module atc_hn_snoop (
       rsp_src_reg,
       1'b0,
       rsp_id_reg,
-      rsp_in_flight ? laddr_reg[slot_ix(rsp_slot)] : {HN_LADDR_W{1'b0}}
+      rsp_in_flight ? laddr_reg[slot_index(rsp_slot)] : {HN_LADDR_W{1'b0}}
     };
   end
 
