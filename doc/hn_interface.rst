@@ -68,7 +68,9 @@ Port                      Dir    Description
 ``slice_id[2:0]``         in     Static strap, the value of address bits [8:6]
                                  that this home node serves
 ``irq``                   out    Level interrupt, ``IRQ_STATUS & IRQ_MASK``
-                                 non-zero
+                                 non-zero. A gate of registers and ``rst_n``
+                                 that can glitch between edges, so sample it
+                                 with ``clk``.
 ========================  =====  =============================================
 
 Request channel
@@ -195,10 +197,10 @@ Reset and initialization
 
 ``rst_n`` resets the whole home node, and there is no other reset domain.
 While it is low, every ready output (``s_req_ready``, ``s_srsp_ready``,
-``s_ack_ready``, ``m_axi_rready``, ``m_axi_bready``, PREADY) and every valid
-output (``m_snp_valid``, ``m_cmp_valid``, ``m_axi_arvalid``,
-``m_axi_awvalid``, ``m_axi_wvalid``) is low, as are ``s_req_room`` and
-``irq``.
+``s_ack_ready``, ``m_axi_rready``, ``m_axi_bready``, PREADY) is low, as are
+``s_req_room`` and ``irq``. Every valid output (``m_snp_valid``,
+``m_cmp_valid``, ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``) is
+low from the first rising edge of ``clk`` with ``rst_n`` low.
 
 After ``rst_n`` rises the home node sweeps every filter set to invalid, with
 every NRU bit clear, one set a cycle. The sweep ends within ``2**SET_W + 16``

@@ -58,7 +58,9 @@ Port                Dir    Description
 ``rst_n``           in     Synchronous reset, active low
 ``slice_id[2:0]``   in     Static strap, the value of address bits [8:6]
                            that this slice serves
-``irq``             out    Level interrupt, ``IRQ_STATUS & IRQ_MASK`` non-zero
+``irq``             out    Level interrupt, ``IRQ_STATUS & IRQ_MASK`` non-zero.
+                           A gate of registers and ``rst_n`` that can
+                           glitch between edges, so sample it with ``clk``.
 ``s_axi_*``         AXI4   Subordinate: 512-bit data, 48-bit address, 8-bit
                            ID, 4-bit ARUSER/AWUSER (the class). Channels AR,
                            R, AW, W, B with the usual signals. ARLOCK,
@@ -77,10 +79,11 @@ Reset and initialization
 ------------------------
 
 While ``rst_n`` is low, ARREADY, AWREADY, WREADY, RVALID, BVALID, ARVALID,
-AWVALID, WVALID and PREADY are low, and ``irq`` is low. A reset abandons every
-transaction in flight on both AXI ports, so the requesters and the memory
-controller must be reset together with the slice. There is no other reset
-domain.
+AWVALID, WVALID and PREADY are low, and ``irq`` is low. Each of them is gated
+with ``rst_n``, so they are low already before the first rising edge of
+``clk`` with ``rst_n`` low. A reset abandons every transaction in flight on
+both AXI ports, so the requesters and the memory controller must be reset
+together with the slice. There is no other reset domain.
 
 After ``rst_n`` rises the slice sweeps every set to invalid and, at the same
 time, clears the 512 PDP sampler histories. This takes one cycle per set or
@@ -127,12 +130,14 @@ reserve.
 ``s_axi_arroom[c]`` is high in a cycle only when a read of class ``c``
 presented in that cycle, with ARREADY high, would enter a tracker in that
 cycle. It is a register, computed from the trackers held at the end of the
-previous cycle. It is low when class ``c`` may not take a tracker, and also
-while any request waits in the holding buffer, because whether a new
-request may pass a waiting one depends on its ID. With the buffer empty the
-bit is exact: high when class ``c`` may take a tracker. ``s_axi_awroom`` is
-the same for writes. Both are low while ARREADY or AWREADY is held low by reset, the init
-sweep, a state reset or ``CTRL.QUIESCE``.
+previous cycle, and a tracker whose response RVALID or BVALID shows in this
+cycle counts as free. It is low when class ``c`` may not take a tracker, and
+also while any request waits in the holding buffer, because whether a new
+request may pass a waiting one depends on its ID. With the buffer empty, and
+outside the three cycles after a quota write, the bit is exact: high when
+class ``c`` may take a tracker. ``s_axi_awroom`` is the same for writes.
+Both are low while ARREADY or AWREADY is held low by reset, the init sweep, a
+state reset or ``CTRL.QUIESCE``.
 
 An interconnect that presents a request only when its class's room bit is
 high never sees ARREADY or AWREADY low outside reset, the sweeps and
@@ -150,7 +155,10 @@ class 3 read completes.
   on RDATA[8i+7:8i], whatever ARSIZE and the low address bits are.
 * A write updates byte ``i`` of the line from WDATA[8i+7:8i] where
   WSTRB[i] is set, whatever AWSIZE and the low address bits are. A write with
-  no strobe set changes nothing and is answered normally.
+  no strobe set changes no byte and is answered normally. It is looked up
+  and counted like any partial write, so a hit marks the line dirty, and a
+  miss allocates the line and fetches it, or bypasses to memory with no
+  strobe set.
 * A request with AxLEN > 0 is answered SLVERR and never reaches the cache. A
   read gets ARLEN + 1 beats with RRESP SLVERR and RLAST on the last. A write
   has all its AWLEN + 1 W beats accepted and discarded, then one B with
@@ -169,8 +177,9 @@ Response   When
 OKAY       normal completion
 SLVERR     burst request; read of a line with an uncorrectable data word; read
            or partial write whose fill from memory returned an error; read of
-           a poisoned line; partial write that lands in an uncorrectable word
-DECERR     slice mismatch
+           a poisoned line; partial write that lands in an uncorrectable word;
+           bypassed write that memory answered SLVERR
+DECERR     slice mismatch; bypassed write that memory answered DECERR
 =========  =================================================================
 
 Read data returned with SLVERR is undefined. A write answered SLVERR because
@@ -302,10 +311,11 @@ LRU
 ~~~
 
 Each set keeps a rank from 0 (most recently used) to 15 for every way, a
-permutation of 0 to 15 over all 16 ways of the set. After the init sweep, way
-``w`` has rank ``w``. A hit, a merge into a reserved way, an allocation and a
-full write set the way's rank to 0 and add one to the rank of every way whose
-rank was below the old rank. The victim is the eligible way with the largest
+permutation of 0 to 15 over all 16 ways of the set. After the init sweep,
+and after the state reset that selects LRU, way ``w`` has rank ``w``. A hit,
+a merge into a reserved way, an allocation and a full write set the way's
+rank to 0 and add one to the rank of every way whose rank was below the old
+rank. The victim is the eligible way with the largest
 rank. Because ranks span all ways, another class's accesses never change the
 order among one class's ways.
 
@@ -314,7 +324,8 @@ RRIP policies
 
 SRRIP, BRRIP and DRRIP follow the policy specification (Recency-Based Cache
 Replacement Policies, sections on SRRIP and BRRIP) with a 2-bit re-reference
-prediction value (RRPV) per way. After the init sweep every way has RRPV 3.
+prediction value (RRPV) per way. After the state reset that selects one of
+them every way has RRPV 3.
 
 * A hit, and a merge into a reserved way, set the way's RRPV to 0.
 * An allocation or a full write with no invalid eligible way first ages the
@@ -348,7 +359,8 @@ PDP
 PDP follows the policy specification (section on PDP). Each way holds a
 remaining protecting distance (RPD) of 0 to 15 steps. Each class has a
 protecting distance ``PD[c]`` of 1 to 64 accesses, 16 after reset. A line is
-protected while its RPD is above 0.
+protected while its RPD is above 0. After the state reset that selects PDP
+every way has RPD 0.
 
 * On every completed read or write lookup of class c, one draw is made from
   the class's LFSR, with ``r`` the new value. If ``PD[c]`` is at most 16, or
@@ -400,13 +412,25 @@ no reuses in an epoch keeps its PD.
 Errors
 ~~~~~~
 
-Data words are protected by SECDED (72,64). A single-bit error is corrected on
-every read and counted in ``ECC_CORR``. A read of a line with an uncorrectable
-word is answered SLVERR and counted in ``ECC_UNCORR``, and the first error's
-line is kept in ``ERR_ADDR``. A fill answered SLVERR or DECERR by memory is
-not installed: every read waiting for it gets SLVERR and every write merged
-into it gets SLVERR, and ``IRQ_STATUS.FILL_ERR`` is set. A write-back answered
-with an error sets ``IRQ_STATUS.WB_ERR``.
+Data words are protected by SECDED (72,64). The words are checked on every
+data-array read, which is the read of a read hit, the line read of a partial
+write hit, and the read of a dirty line on its way to the write-back buffer
+(a victim or a clean). A data-array read that corrects a single-bit error
+counts once in ``ECC_CORR``. One that finds an uncorrectable word counts once
+in ``ECC_UNCORR``, even when it is a partial write whose bytes land in other
+words. A read of a line with an uncorrectable word is answered SLVERR.
+
+A fill answered SLVERR or DECERR by memory is not installed: every read
+waiting for it gets SLVERR and every write merged into it gets SLVERR, and
+``IRQ_STATUS.FILL_ERR`` is set. A write-back of a whole line answered with an
+error sets ``IRQ_STATUS.WB_ERR``. A bypassed write that memory answers with an
+error only passes that response on in its B. It sets no ``WB_ERR``, lists no
+line and is not kept in ``ERR_ADDR``.
+
+While its VALID is 0, ``ERR_ADDR`` keeps the line of the first uncorrectable
+data-array read, fill answered with an error, or whole-line write-back
+answered with an error. Of several in one cycle, the uncorrectable read is
+kept first, then the fill.
 
 A dirty victim with an uncorrectable word is still written back (its read
 counts in ``ECC_UNCORR``), and memory then stores the bad word under good
@@ -432,8 +456,10 @@ answered SLVERR, and so is every later read of A until the entry is removed.
 An entry is removed when a write with all 64 strobes set completes on its
 line as a hit, a full write or a bypass, because that write leaves good data
 behind, or when software writes 1 to ``POISON_CLEAR`` with ``POISON_IDX``
-selecting the entry. A line that is listed already is not added twice. If a
-line is reported in the same cycle as its entry is cleared, the entry stays.
+selecting the entry. The entry reads as cleared from the second cycle after
+the write's access phase, so a read right behind the write still shows it
+valid. A line that is listed already is not added twice. If a line is
+reported in the same cycle as its entry is cleared, the entry stays.
 When all 8 entries are valid a further line is not listed. It is counted in
 ``POISON_LOST`` and ``IRQ_STATUS.POISON_LOST`` is set. Reads of a lost line
 can return its bad data with OKAY, so software should treat ``POISON_LOST`` as
@@ -443,7 +469,7 @@ one cycle take the two lowest.
 Errors can be injected for test through ``ERR_INJECT``: the next line written
 into the data array (by a write, a full write or a fill) stores word
 ``WORD`` with data bit 0 flipped (single) or data bits 0 and 1 flipped
-(double).
+(double). DOUBLE wins when both are set.
 
 Maintenance
 ~~~~~~~~~~~
@@ -512,7 +538,8 @@ Registers are 32 bits wide at word addresses. Reads of undefined addresses
 return zero with PSLVERR. Writes to undefined addresses and to read-only
 registers are ignored and answered PSLVERR. PSTRB must be all ones on writes;
 other strobes give PSLVERR and no write. Every access completes with PREADY
-high in its access phase (no wait states).
+high in its access phase (no wait states). A read returns the register as it
+stands in the setup phase of the access.
 
 ============  =================  ======  ==========  ============================
 Offset        Name               Access  Reset       Fields
@@ -539,21 +566,27 @@ Offset        Name               Access  Reset       Fields
 0x024         MAINT_CMD          RW      0           [1:0] OP, [4] RANGE,
                                                       [31] START (reads 1
                                                       while busy)
-0x028         MAINT_SETWAY       RW      0           [15:0] set, [19:16] way
+0x028         MAINT_SETWAY       RW      0           [15:0] set (bits above
+                                                      SET_W - 1 are ignored),
+                                                      [19:16] way
 0x02C         MAINT_ADDR_LO      RW      0           [31:6] first line address
 0x030         MAINT_ADDR_HI      RW      0           [15:0] address bits [47:32]
 0x034         MAINT_COUNT        RW      0           lines in the range
 0x038         WB_MAINT           RW      2           [4:0] write-back entries
                                                       kept for maintenance,
                                                       1 to 14
-0x040         ECC_CORR           RW      0           corrected words (write clears)
-0x044         ECC_UNCORR         RW      0           uncorrectable reads (write
+0x040         ECC_CORR           RW      0           data-array reads that
+                                                      corrected a word (write
                                                       clears)
-0x048         ERR_ADDR_LO        RO      0           [31:0] address bits of the
-                                                      first error's line
-0x04C         ERR_ADDR_HI        RO      0           [15:0] address bits [47:32],
-                                                      [31] VALID (write 1 to
-                                                      ERR_ADDR_HI clears)
+0x044         ECC_UNCORR         RW      0           data-array reads that found
+                                                      an uncorrectable word
+                                                      (write clears)
+0x048         ERR_ADDR_LO        RO      0           [31:0] bits [31:0] of the
+                                                      kept line's address
+                                                      ``{laddr, slice_id, 6'b0}``
+0x04C         ERR_ADDR_HI        RW      0           [15:0] bits [47:32] (read
+                                                      only), [31] VALID (write
+                                                      1 to clear)
 0x054         POISON_LOST        RW      0           poisoned lines not listed
                                                       because the table was full
                                                       (write clears)
@@ -563,10 +596,12 @@ Offset        Name               Access  Reset       Fields
 0x060         POISON_IDX         RW      0           [2:0] poison table entry
                                                       shown in POISON_ADDR and
                                                       cleared by POISON_CLEAR
-0x064         POISON_ADDR_LO     RO      0           [31:0] address bits of the
+0x064         POISON_ADDR_LO     RO      0           [31:0] bits [31:0] of the
                                                       selected entry's line
-0x068         POISON_ADDR_HI     RO      0           [15:0] address bits [47:32],
-                                                      [31] VALID
+                                                      address
+                                                      ``{laddr, slice_id, 6'b0}``
+0x068         POISON_ADDR_HI     RO      0           [15:0] bits [47:32], [31]
+                                                      VALID
 0x06C         POISON_CLEAR       WO      0           [0] write 1 to clear the
                                                       selected entry; reads zero
 0x080 + 4c    PDP_PD[c]          RO      16          [6:0] protecting distance
@@ -597,6 +632,14 @@ Notes on the registers:
   write clears a counter. A hit counts in ``HIT``. Every other completed
   lookup of a read or write counts in ``MISS``, and a bypass also in
   ``BYPASS``. ``EVICT`` counts valid victims (clean or dirty).
+* An event in the cycle of the write that clears it wins for ``IRQ_STATUS``
+  and ``ERR_ADDR``, so the bit stays set and ``ERR_ADDR`` captures the error.
+  A write to ``HIT``, ``MISS``, ``BYPASS``, ``EVICT``, ``ECC_CORR``,
+  ``ECC_UNCORR`` or ``POISON_LOST`` in the cycle of an increment leaves 0,
+  and the increment is lost.
+* ``POISON_ADDR_LO`` and ``POISON_ADDR_HI`` read 0 while the selected entry
+  is not valid. With ``ERR_ADDR_HI.VALID`` 0, bits [8:6] of ``ERR_ADDR_LO``
+  read 0, and the other bits hold the last line kept (0 after reset).
 * ``MSHR_QUOTA``: class c may take an MSHR while it holds fewer than MAX, and
   either fewer than RESERVE or there are more free MSHRs than the unused
   reserves of all classes together. A write that would make MAX zero, RESERVE
@@ -608,7 +651,9 @@ Notes on the registers:
   fields larger than 63 (reads) or 31 (writes) is refused with PSLVERR and
   changes nothing. A new quota applies, and the room bits follow it, from
   the fourth cycle after the write's access phase. Requests presented in the
-  three cycles before may be judged by either quota. A class that holds more
+  three cycles before may be judged by either quota. In those cycles a room
+  bit may also be low, and a request of its class wait in the holding
+  buffer, although both quotas allow the class. A class that holds more
   trackers than a lowered MAX keeps them and takes no new one until it is
   below.
 * The write-back buffer is split between the classes and maintenance.

@@ -110,6 +110,7 @@
 #define ATC_SLC_MAINT_OP_INVALIDATE       2u
 #define ATC_SLC_MAINT_OP_CLEAN_INVALIDATE 3u
 
+/* Set bits above SET_W - 1 are ignored */
 #define ATC_SLC_MAINT_SETWAY_OFFSET       0x028u
 #define ATC_SLC_MAINT_SETWAY_RESET        0x00000000u
 #define ATC_SLC_MAINT_SETWAY_SET_SHIFT    0u
@@ -140,6 +141,7 @@
 #define ATC_SLC_ERR_ADDR_LO_OFFSET        0x048u
 #define ATC_SLC_ERR_ADDR_LO_RESET         0x00000000u
 
+/* Address bits are read only, writing 1 to VALID clears it */
 #define ATC_SLC_ERR_ADDR_HI_OFFSET        0x04Cu
 #define ATC_SLC_ERR_ADDR_HI_RESET         0x00000000u
 #define ATC_SLC_ERR_ADDR_HI_ADDR_SHIFT    0u
@@ -150,6 +152,7 @@
 #define ATC_SLC_POISON_LOST_OFFSET        0x054u
 #define ATC_SLC_POISON_LOST_RESET         0x00000000u
 
+/* DOUBLE wins when both are set */
 #define ATC_SLC_ERR_INJECT_OFFSET         0x058u
 #define ATC_SLC_ERR_INJECT_RESET          0x00000000u
 #define ATC_SLC_ERR_INJECT_SINGLE_SHIFT   0u
