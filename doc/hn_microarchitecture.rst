@@ -633,9 +633,10 @@ Memory manager
 --------------
 
 The manager keeps a table per slot: line, class, a read waiting or out (tracker
-slots only) and a write waiting or out (all 80 slots). Requests are always
-taken, because a slot has at most one read and one write. Each cycle one AR
-and one AW are chosen round-robin among the waiting slots whose class has
+slots only) and a write waiting or out (all 80 slots). From the end of the
+init sweep requests are always taken, because a slot has at most one read and
+one write, and ``m_axi_rready`` and ``m_axi_bready`` are high. Each cycle one
+AR and one AW are chosen round-robin among the waiting slots whose class has
 its room bit set (``m_axi_arroom``, ``m_axi_awroom``), so a class without
 room never holds up another. A request that finds nothing waiting and its
 output free goes out in the next cycle. When a tracker write and a BIB write

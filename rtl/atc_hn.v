@@ -516,6 +516,7 @@ module atc_hn #(
   atc_hn_memif u_memif (
       .clk          (clk),
       .rst_n        (rst_n),
+      .init_done    (init_done),
       .slice_id     (slice_id),
       .ar_valid     (ar_valid),
       .ar_ready     (ar_ready),

@@ -11,6 +11,7 @@
 module atc_hn_memif (
     input wire       clk,
     input wire       rst_n,
+    input wire       init_done,
     input wire [2:0] slice_id,
 
     // Reads, tracker slots
@@ -169,7 +170,6 @@ module atc_hn_memif (
   reg     [      HN_TRK-1:0] rd_out_reg;
   reg     [    HN_SLOTS-1:0] wr_wait_reg;
   reg     [    HN_SLOTS-1:0] wr_out_reg;
-  reg                        ready_reg;
   wire                       take_en;
 
   // Requests of this cycle
@@ -245,9 +245,9 @@ module atc_hn_memif (
   reg     [HN_ERR_REC_W-1:0] wr_err_rec_reg;
   integer                    slot;
 
-  // Requests are always taken out of reset, because a slot has at most one
-  // read and one write
-  assign take_en = ready_reg && rst_n;
+  // Requests are always taken once the filter sweep is done, because a slot
+  // has at most one read and one write
+  assign take_en = init_done && rst_n;
   assign ar_ready = take_en;
   assign trk_aw_ready = take_en;
   assign bib_aw_ready = take_en;
@@ -391,9 +391,7 @@ module atc_hn_memif (
       rd_out_reg  <= {HN_TRK{1'b0}};
       wr_wait_reg <= {HN_SLOTS{1'b0}};
       wr_out_reg  <= {HN_SLOTS{1'b0}};
-      ready_reg   <= 1'b0;
     end else begin
-      ready_reg <= 1'b1;
       if (r_fire) begin
         rd_out_reg[r_slot[HN_TRK_W-1:0]] <= 1'b0;
       end

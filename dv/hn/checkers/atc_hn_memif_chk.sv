@@ -1,9 +1,11 @@
-// Bound checker for the memory manager: request contract, AXI4 handshakes
-// and fields, room gating, W order and lines, responses and the error ports
+// Bound checker for the memory manager: request contract, init sweep, AXI4
+// handshakes and fields, room gating, W order and lines, responses and the
+// error ports
 
 module atc_hn_memif_chk (
     input logic         clk,
     input logic         rst_n,
+    input logic         init_done,
     input logic [  2:0] slice_id,
     input logic         ar_valid,
     input logic         ar_ready,
@@ -268,10 +270,20 @@ module atc_hn_memif_chk (
   a_bib_aw_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) bib_aw_fire |-> wr_state[bib_slot] == FREE);
 
+  // Reset and init sweep: nothing is taken or presented until the filter
+  // sweep is done, and requests, R and B are taken in every cycle after
+  a_reset_ready_low :
+  assert property (@(posedge clk)
+      !rst_n |-> !(ar_ready || trk_aw_ready || bib_aw_ready || m_axi_rready || m_axi_bready));
+
+  a_init_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done |-> !(ar_ready || trk_aw_ready || bib_aw_ready || m_axi_rready || m_axi_bready ||
+                       m_axi_arvalid || m_axi_awvalid || m_axi_wvalid));
+
   a_ready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> ar_ready && trk_aw_ready && bib_aw_ready && m_axi_rready && m_axi_bready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done |-> ar_ready && trk_aw_ready && bib_aw_ready && m_axi_rready && m_axi_bready);
 
   // AXI4 handshakes
   a_ar_hold :

@@ -15,6 +15,7 @@ module tb_hn_memif;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic init_done = 1'b0;
 
   always #5 clk = ~clk;
 
@@ -102,6 +103,7 @@ module tb_hn_memif;
   atc_hn_memif u_memif (
       .clk          (clk),
       .rst_n        (rst_n),
+      .init_done    (init_done),
       .slice_id     (SLICE),
       .ar_valid     (ar_valid),
       .ar_ready     (ar_ready),
@@ -363,6 +365,36 @@ module tb_hn_memif;
   always @(posedge clk) begin
     if (!rst_n) aw_pending_seen <= 1'b0;
     else aw_pending_seen <= m_axi_awvalid && !m_axi_awready;
+  end
+
+  // Filter sweep: init_done is a register that rises some cycles after reset
+  int sweep_cycles = 12;
+  int sweep_left = 0;
+  int sweep_offers = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_done  <= 1'b0;
+      sweep_left <= sweep_cycles;
+    end else if (sweep_left > 0) begin
+      sweep_left <= sweep_left - 1;
+    end else begin
+      init_done <= 1'b1;
+    end
+  end
+
+  // Nothing is taken or presented during the sweep, and requests, R and B
+  // are taken in every cycle after it
+  always @(posedge clk) begin
+    if (rst_n && !init_done) begin
+      if (ar_valid || trk_aw_valid || bib_aw_valid) sweep_offers++;
+      if (ar_ready || trk_aw_ready || bib_aw_ready || m_axi_rready || m_axi_bready ||
+          m_axi_arvalid || m_axi_awvalid || m_axi_wvalid)
+        fail("port active during the init sweep");
+    end
+    if (rst_n && init_done &&
+        !(ar_ready && trk_aw_ready && bib_aw_ready && m_axi_rready && m_axi_bready))
+      fail("a ready low after the init sweep");
   end
 
   // Slice drivers, just after the edge
@@ -680,6 +712,7 @@ module tb_hn_memif;
            ));
     end
     if (w_checked != writes_done) fail("W lines checked");
+    if (sweep_offers == 0) fail("no request offered during an init sweep");
 
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     $display("PASS: %0d reads, %0d writes, %0d slice errors logged", reads_done, writes_done,
