@@ -637,23 +637,34 @@ slots only) and a write waiting or out (all 80 slots). From the end of the
 init sweep requests are always taken, because a slot has at most one read and
 one write, and ``m_axi_rready`` and ``m_axi_bready`` are high. Each cycle one
 AR and one AW are chosen round-robin among the waiting slots whose class has
-its room bit set (``m_axi_arroom``, ``m_axi_awroom``), so a class without
-room never holds up another. A request that finds nothing waiting and its
-output free goes out in the next cycle. When a tracker write and a BIB write
-both arrive that way in one cycle, they take turns.
+its room bit set (``m_axi_arroom``, ``m_axi_awroom``). A request that finds
+nothing waiting and its output free goes out in the next cycle. When a
+tracker write and a BIB write both arrive that way in one cycle, they take
+turns.
+
+A chosen request sits in the output register, and it is presented in the
+next cycle only if its class's room bit is still high then. Otherwise it
+goes back to waiting and the output is free again in that cycle, so a class
+whose room falls never holds up another. Once presented, a request stays on
+the port until its handshake whatever the room bit does. This puts a
+multiplexer on the registered class and one gate between the room inputs and
+ARVALID and AWVALID.
 
 Every access is one 64-byte beat (length 0, size 6, INCR, cache 0b0011) with
 the class on the user bits and ``{0, slot}`` as ID. W follows AW order
 through a queue of four slots. The line and strobes are read from the data
-buffer when the AW is chosen, not when it is accepted, so the slice may take
-AW and W in either order, and a write is chosen only while the queue has
-room. The W output has a hold stage like the completion unit's. R data goes
-straight into the data buffer. Each R and each B with SLVERR or DECERR gives
-a one-cycle event with its record (code, the slot as ID, the slot's line),
-registered in the cycle after its handshake: read errors on ``err_*`` and
-write errors on ``wr_err_*``, so that a read error and a write error of one
-cycle are both reported and none is dropped, however many cycles in a row
-both fail. The manager is not idle while either event is out.
+buffer when the AW is first presented, not when it is accepted, so the slice
+may take AW and W in either order. A write that is put back has read nothing,
+and its W cannot go ahead of another write's. A write is chosen only while
+the queue has room for it after the AW first presented in that cycle. The W
+output has a hold stage like the completion unit's, and a W beat is presented
+one cycle after its AW at the earliest. R data goes straight into the data
+buffer. Each R and each B with SLVERR or DECERR gives a one-cycle event with
+its record (code, the slot as ID, the slot's line), registered in the cycle
+after its handshake: read errors on ``err_*`` and write errors on
+``wr_err_*``, so that a read error and a write error of one cycle are both
+reported and none is dropped, however many cycles in a row both fail. The
+manager is not idle while either event is out.
 
 The slot table's line and class are read at a slot index that is in range by
 construction: bit 6 selects the BIB slots 64 to 79 by the low four bits, and

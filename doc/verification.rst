@@ -1036,9 +1036,12 @@ Checker                 What it checks
 ``atc_hn_snoop_chk``    Request contract, ``m_snp`` order and handshake, a
                         model of the response masks that predicts every done,
                         error and line written
-``atc_hn_memif_chk``    Request contract, AXI4 handshakes and fields, room
-                        gating, no class held up by one without room, W
-                        order and lines, responses, the error log
+``atc_hn_memif_chk``    Request contract, nothing taken or presented before
+                        the init sweep ends and readies high after it, AXI4
+                        handshakes and fields, AR and AW first presented
+                        only in a cycle with their class's room bit high,
+                        no class held up by one without room, W order and
+                        lines, responses, the error log
 ``atc_hn_cmp_chk``      Completions sent in order with the line read for
                         them, one a cycle without backpressure, hold stage
                         occupancy, ``m_cmp`` handshake rules, CompAck
@@ -1465,10 +1468,13 @@ Bench                  Units                            What it checks
                                                         errors including bogus
                                                         IDs, reset with snoops
                                                         outstanding
-``tb_hn_memif``        ``atc_hn_memif``                 Room gating, both AW
-                                                        and W orders at the
-                                                        slice, W lines, R and
-                                                        B, slice errors
+``tb_hn_memif``        ``atc_hn_memif``                 Room gating, room
+                                                        bits that change
+                                                        every cycle, the init
+                                                        sweep, both AW and W
+                                                        orders at the slice,
+                                                        W lines, R and B,
+                                                        slice errors
 ``tb_hn_dbuf_cmp``     ``atc_hn_dbuf``, ``atc_hn_cmp``  Merge rule on tracker
                                                         and BIB slots, read
                                                         ports, completions

@@ -1,12 +1,14 @@
 // Memory manager on the AXI4 port to the slice. Read and write requests are
 // kept per slot, and each cycle one AR and one AW are chosen round-robin among
-// the slots whose class has room at the slice, so a class without room never
-// holds up another. A request that finds nothing waiting and its output free
-// goes out in the next cycle. W follows AW order through a short queue of
-// slots: the line is read from the data buffer when the AW is chosen, not when
-// it is accepted, so the slice may take AW and W in either order. R data goes
-// straight into the data buffer. A read error and a write error each have an
-// error port of their own, so both of one cycle are reported.
+// the slots whose class has room at the slice. A request that finds nothing
+// waiting and its output free goes out in the next cycle. We present a chosen
+// request only if its class still has room in that cycle, and otherwise put it
+// back to wait, so a class without room never holds up another. W follows AW
+// order through a short queue of slots: the line is read from the data buffer
+// when the AW is first presented, not when it is accepted, so the slice may
+// take AW and W in either order. R data goes straight into the data buffer. A read
+// error and a write error each have an error port of their own, so both of one
+// cycle are reported.
 
 module atc_hn_memif (
     input wire       clk,
@@ -186,8 +188,10 @@ module atc_hn_memif (
   wire                       ar_free;
   wire                       ar_from_table;
   wire                       ar_bypass;
+  wire                       ar_back;
   reg     [    HN_SID_W-1:0] ar_ptr_reg;
   reg                        arvalid_reg;
+  reg                        ar_shown_reg;
   reg     [    HN_SID_W-1:0] arid_reg;
   reg     [  HN_LADDR_W-1:0] ar_laddr_reg;
   reg     [    HN_CLS_W-1:0] ar_cls_reg;
@@ -195,6 +199,9 @@ module atc_hn_memif (
   // AW choice and output
   reg     [    HN_SLOTS-1:0] wr_ready;
   wire    [      HN_SID_W:0] aw_pick;
+  wire                       aw_first;
+  wire                       aw_back;
+  wire                       wq_room;
   wire                       aw_free;
   wire                       aw_from_table;
   wire                       trk_aw_room;
@@ -208,6 +215,7 @@ module atc_hn_memif (
   reg                        bib_turn_reg;
   reg     [    HN_SID_W-1:0] aw_ptr_reg;
   reg                        awvalid_reg;
+  reg                        aw_shown_reg;
   reg     [    HN_SID_W-1:0] awid_reg;
   reg     [  HN_LADDR_W-1:0] aw_laddr_reg;
   reg     [    HN_CLS_W-1:0] aw_cls_reg;
@@ -266,18 +274,21 @@ module atc_hn_memif (
   end
 
   assign ar_pick = pick_slot({{(HN_SLOTS - HN_TRK) {1'b0}}, rd_ready}, ar_ptr_reg);
-  assign ar_free = !arvalid_reg || m_axi_arready;
+  assign ar_free = !m_axi_arvalid || m_axi_arready;
   assign ar_from_table = ar_free && ar_pick[HN_SID_W];
   assign ar_bypass = ar_free && !ar_pick[HN_SID_W] && ar_fire && m_axi_arroom[ar_cls];
+  assign ar_back = arvalid_reg && !m_axi_arvalid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      arvalid_reg <= 1'b0;
-      ar_ptr_reg  <= {HN_SID_W{1'b0}};
+      arvalid_reg  <= 1'b0;
+      ar_shown_reg <= 1'b0;
+      ar_ptr_reg   <= {HN_SID_W{1'b0}};
     end else begin
       if (ar_free) begin
         arvalid_reg <= ar_from_table || ar_bypass;
       end
+      ar_shown_reg <= m_axi_arvalid && !m_axi_arready;
       if (ar_from_table) begin
         ar_ptr_reg <= (ar_pick[HN_SID_W-1:0] == HN_TRK - 1) ? {HN_SID_W{1'b0}} :
             ar_pick[HN_SID_W-1:0] + 1'b1;
@@ -297,14 +308,18 @@ module atc_hn_memif (
     end
   end
 
-  assign m_axi_arvalid = arvalid_reg;
+  // Room is looked at again in the cycle the read would first be presented,
+  // because the bit may have fallen since the read was chosen. Once presented
+  // it stays.
+  assign m_axi_arvalid = arvalid_reg && (ar_shown_reg || m_axi_arroom[ar_cls_reg]);
   assign m_axi_arid = {1'b0, arid_reg};
   assign m_axi_araddr = {ar_laddr_reg, slice_id, {HN_OFFSET_W{1'b0}}};
   assign m_axi_aruser = ar_cls_reg;
 
   // AW choice
-  // A write is chosen only while the W queue has room. Its W is then read
-  // in AW order, whichever channel the slice takes first.
+  // A write is chosen only while the W queue has room for it and for the AW
+  // first presented in this cycle. Its W is read in the order the AWs are
+  // presented, whichever channel the slice takes first.
   always @* begin
     for (slot = 0; slot < HN_SLOTS; slot = slot + 1) begin
       wr_ready[slot] = wr_wait_reg[slot] && m_axi_awroom[cls_reg[slot]];
@@ -312,7 +327,10 @@ module atc_hn_memif (
   end
 
   assign aw_pick = pick_slot(wr_ready, aw_ptr_reg);
-  assign aw_free = (!awvalid_reg || m_axi_awready) && (wq_count_reg < WQ_DEPTH);
+  assign aw_first = m_axi_awvalid && !aw_shown_reg;
+  assign aw_back = awvalid_reg && !m_axi_awvalid;
+  assign wq_room = aw_first ? (wq_count_reg < WQ_DEPTH - 1) : (wq_count_reg < WQ_DEPTH);
+  assign aw_free = (!m_axi_awvalid || m_axi_awready) && wq_room;
   assign aw_from_table = aw_free && aw_pick[HN_SID_W];
   assign trk_aw_room = trk_aw_fire && m_axi_awroom[trk_aw_cls];
   assign bib_aw_room = bib_aw_fire && m_axi_awroom[bib_aw_cls];
@@ -340,12 +358,14 @@ module atc_hn_memif (
   always @(posedge clk) begin
     if (!rst_n) begin
       awvalid_reg  <= 1'b0;
+      aw_shown_reg <= 1'b0;
       aw_ptr_reg   <= {HN_SID_W{1'b0}};
       bib_turn_reg <= 1'b0;
     end else begin
-      if (!awvalid_reg || m_axi_awready) begin
+      if (!m_axi_awvalid || m_axi_awready) begin
         awvalid_reg <= aw_load;
       end
+      aw_shown_reg <= m_axi_awvalid && !m_axi_awready;
       if (aw_from_table) begin
         aw_ptr_reg <= (aw_pick[HN_SID_W-1:0] == LAST_SLOT) ? {HN_SID_W{1'b0}} :
             aw_pick[HN_SID_W-1:0] + 1'b1;
@@ -364,7 +384,7 @@ module atc_hn_memif (
     end
   end
 
-  assign m_axi_awvalid = awvalid_reg;
+  assign m_axi_awvalid = awvalid_reg && (aw_shown_reg || m_axi_awroom[aw_cls_reg]);
   assign m_axi_awid = {1'b0, awid_reg};
   assign m_axi_awaddr = {aw_laddr_reg, slice_id, {HN_OFFSET_W{1'b0}}};
   assign m_axi_awuser = aw_cls_reg;
@@ -392,6 +412,10 @@ module atc_hn_memif (
       wr_wait_reg <= {HN_SLOTS{1'b0}};
       wr_out_reg  <= {HN_SLOTS{1'b0}};
     end else begin
+      if (ar_back) begin
+        rd_wait_reg[arid_reg[HN_TRK_W-1:0]] <= 1'b1;
+        rd_out_reg[arid_reg[HN_TRK_W-1:0]]  <= 1'b0;
+      end
       if (r_fire) begin
         rd_out_reg[r_slot[HN_TRK_W-1:0]] <= 1'b0;
       end
@@ -402,6 +426,10 @@ module atc_hn_memif (
       if (ar_fire) begin
         rd_wait_reg[ar_idx] <= !ar_bypass;
         rd_out_reg[ar_idx]  <= ar_bypass;
+      end
+      if (aw_back) begin
+        wr_wait_reg[awid_reg] <= 1'b1;
+        wr_out_reg[awid_reg]  <= 1'b0;
       end
       if (b_fire) begin
         wr_out_reg[b_slot] <= 1'b0;
@@ -420,11 +448,11 @@ module atc_hn_memif (
   end
 
   // W queue
-  // With the queue empty, the line of a write chosen now is read at once.
+  // With the queue empty, the line of an AW first presented now is read at once.
   assign wq_empty = wq_count_reg == {(WQ_W + 1) {1'b0}};
-  assign w_read   = !w_hold_valid_reg && (!wq_empty || aw_load);
+  assign w_read   = !w_hold_valid_reg && (!wq_empty || aw_first);
   assign wq_pop   = w_read && !wq_empty;
-  assign wq_push  = aw_load && !(wq_empty && w_read);
+  assign wq_push  = aw_first && !(wq_empty && w_read);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -444,13 +472,13 @@ module atc_hn_memif (
 
   always @(posedge clk) begin
     if (wq_push) begin
-      wq_reg[wq_tail_reg] <= aw_load_slot;
+      wq_reg[wq_tail_reg] <= awid_reg;
     end
   end
 
   // No read in reset, when the queue state is not yet known
   assign dbuf_rd_en = w_read && rst_n;
-  assign dbuf_rd_idx = wq_empty ? aw_load_slot : wq_reg[wq_head_reg];
+  assign dbuf_rd_idx = wq_empty ? awid_reg : wq_reg[wq_head_reg];
 
   // W stages, as in the completion unit: the fresh line sits on the data
   // buffer's read register, and a stalled one is copied out before the next

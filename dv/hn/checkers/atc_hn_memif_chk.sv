@@ -80,7 +80,7 @@ module atc_hn_memif_chk (
     input logic [ 55:0] err_rec,
     input logic         wr_err_valid,
     input logic [ 55:0] wr_err_rec,
-    // Internal: the write chosen for AW, whose line is read in this order
+    // Internal: the write chosen for AW
     input logic         aw_load,
     input logic [  6:0] aw_load_slot
 );
@@ -122,13 +122,17 @@ module atc_hn_memif_chk (
   logic ar_seen;
   logic aw_seen;
 
-  // Room bits of the cycle in which the request was chosen
+  // Room bits and read request of the cycle before
   logic [15:0] arroom_last;
   logic [15:0] awroom_last;
+  logic [5:0] ar_idx_last;
+  logic [3:0] ar_cls_last;
 
   always_ff @(posedge clk) begin
     arroom_last <= m_axi_arroom;
     awroom_last <= m_axi_awroom;
+    ar_idx_last <= ar_idx;
+    ar_cls_last <= ar_cls;
   end
 
   always_ff @(posedge clk) begin
@@ -149,9 +153,16 @@ module atc_hn_memif_chk (
   logic rd_room_waiting;
   logic wr_room_waiting;
 
+  // Room fell: some slot waits whose class had room in the cycle before and
+  // has none now. A request chosen then is not presented now.
+  logic rd_room_fell;
+  logic wr_room_fell;
+
   always_comb begin
     rd_room_waiting = 1'b0;
     wr_room_waiting = 1'b0;
+    rd_room_fell = 1'b0;
+    wr_room_fell = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       if (rd_state[s] == WAITING && m_axi_arroom[cls[s]] &&
           !(m_axi_arvalid && int'(m_axi_arid) == s)) begin
@@ -161,10 +172,17 @@ module atc_hn_memif_chk (
           !(m_axi_awvalid && int'(m_axi_awid) == s)) begin
         wr_room_waiting = 1'b1;
       end
+      if (rd_state[s] == WAITING && arroom_last[cls[s]] && !m_axi_arroom[cls[s]]) begin
+        rd_room_fell = 1'b1;
+      end
+      if (wr_state[s] == WAITING && awroom_last[cls[s]] && !m_axi_awroom[cls[s]]) begin
+        wr_room_fell = 1'b1;
+      end
     end
   end
 
-  // Writes in the order chosen for AW, the reads of their lines, and lines read
+  // Writes in the order their AWs are first presented, the reads of their
+  // lines, and lines read
   logic [6:0] aw_order[QUEUE];
   int unsigned aw_count;
   logic [511:0] line_q[QUEUE];
@@ -228,8 +246,8 @@ module atc_hn_memif_chk (
         for (int i = 0; i + 1 < QUEUE; i++) aw_order[i] <= aw_order[i+1];
         n = n - 1;
       end
-      if (aw_load) begin
-        aw_order[n] <= aw_load_slot;
+      if (aw_new) begin
+        aw_order[n] <= m_axi_awid[6:0];
         n = n + 1;
       end
       aw_count <= n;
@@ -314,7 +332,7 @@ module atc_hn_memif_chk (
       m_axi_awcache == 4'b0011 && m_axi_awprot == 3'd0 && m_axi_awqos == 4'd0 && m_axi_wlast);
 
   // A new AR or AW is a waiting request of its slot, with its line and
-  // class, presented only with room for the class
+  // class, presented only in a cycle in which its class has room
   a_ar_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_new |-> m_axi_arid < 8'd64 && rd_state[m_axi_arid[6:0]] == WAITING &&
@@ -328,34 +346,41 @@ module atc_hn_memif_chk (
       m_axi_awuser == cls[m_axi_awid[6:0]]);
 
   a_ar_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_new |-> arroom_last[m_axi_aruser]);
+  assert property (@(posedge clk) disable iff (!rst_n) ar_new |-> m_axi_arroom[m_axi_aruser]);
 
   a_aw_room :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> awroom_last[m_axi_awuser]);
+  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> m_axi_awroom[m_axi_awuser]);
 
   // A class with room is never held up by one without: a free AR port with
-  // a read waiting that has room presents one in the next cycle
+  // a read waiting that has room presents one in the next cycle, unless the
+  // room of a waiting read fell in between. A read left unpresented that way
+  // must not hold the port, so the property applies again in that cycle.
   a_ar_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_room_waiting && (!m_axi_arvalid || m_axi_arready) |=> m_axi_arvalid);
+      rd_room_waiting && (!m_axi_arvalid || m_axi_arready) |=> m_axi_arvalid || rd_room_fell);
 
+  // The W queue holds the writes presented on AW whose line is not read yet,
+  // and a new AW is chosen only while it has room for one more after this
+  // cycle's new AW
   a_aw_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_room_waiting && (!m_axi_awvalid || m_axi_awready) && aw_count < 4 |=> m_axi_awvalid);
+      wr_room_waiting && (!m_axi_awvalid || m_axi_awready) && aw_count + 32'(aw_new) < 4
+      |=> m_axi_awvalid || wr_room_fell);
 
-  // Latency: AR in the cycle after the request on an idle port
+  // Latency: AR in the cycle after the request on an idle port, if the class
+  // still has room then
   a_ar_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_fire && m_axi_arroom[ar_cls] && !rd_room_waiting && (!m_axi_arvalid || m_axi_arready)
-      |=> m_axi_arvalid && m_axi_arid == {2'b00, $past(
-      ar_idx
-  )});
+      |=> m_axi_arroom[ar_cls_last] ? m_axi_arvalid && m_axi_arid == {2'b00, ar_idx_last} :
+          !m_axi_arvalid);
 
-  // W: lines read in AW order, and each W carries the line read for it
+  // W: lines read in the order the AWs are first presented, and each W
+  // carries the line read for it
   a_w_read_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       dbuf_rd_en |-> (aw_count > 0 && dbuf_rd_idx == aw_order[0]) ||
-                     (aw_count == 0 && aw_load && dbuf_rd_idx == aw_load_slot));
+                     (aw_count == 0 && aw_new && dbuf_rd_idx == m_axi_awid[6:0]));
 
   a_aw_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 aw_new |-> $past(

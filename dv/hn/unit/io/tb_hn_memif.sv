@@ -237,6 +237,8 @@ module tb_hn_memif;
   int b_percent = 67;
   logic stall_bursts = 1'b0;
   logic [15:0] room_mask = '1;
+  logic room_flicker = 1'b0;
+  int room_percent = 60;
 
   typedef struct {
     logic [7:0]  id;
@@ -397,11 +399,44 @@ module tb_hn_memif;
       fail("a ready low after the init sweep");
   end
 
+  // AR and AW first presented only in a cycle in which their class has room.
+  // We also count the requests that the manager put back to wait because
+  // their room fell after they were chosen, which the port cannot show.
+  logic ar_pending_seen;
+  int   room_fell_count = 0;
+  int   put_back_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (u_memif.ar_back || u_memif.aw_back)) put_back_count++;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) ar_pending_seen <= 1'b0;
+    else ar_pending_seen <= m_axi_arvalid && !m_axi_arready;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_axi_arvalid && !ar_pending_seen && !m_axi_arroom[m_axi_aruser])
+        fail($sformatf("AR of class %0d first presented without room", m_axi_aruser));
+      if (m_axi_awvalid && !aw_pending_seen && !m_axi_awroom[m_axi_awuser])
+        fail($sformatf("AW of class %0d first presented without room", m_axi_awuser));
+      if (ar_pending_seen && !m_axi_arroom[m_axi_aruser]) room_fell_count++;
+      if (aw_pending_seen && !m_axi_awroom[m_axi_awuser]) room_fell_count++;
+    end
+  end
+
+  function automatic logic [15:0] random_room();
+    logic [15:0] room;
+    for (int c = 0; c < 16; c++) room[c] = $urandom_range(0, 99) < room_percent;
+    return room;
+  endfunction
+
   // Slice drivers, just after the edge
   always @(posedge clk) begin
     #1;
-    m_axi_arroom  <= stall_bursts ? room_mask : '1;
-    m_axi_awroom  <= stall_bursts ? room_mask : '1;
+    m_axi_arroom  <= room_flicker ? random_room() : stall_bursts ? room_mask : '1;
+    m_axi_awroom  <= room_flicker ? random_room() : stall_bursts ? room_mask : '1;
 
     // Address and data readies by the chosen order
     m_axi_arready <= $urandom_range(0, 99) < ready_percent;
@@ -595,6 +630,7 @@ module tb_hn_memif;
     request_percent = 0;
     ready_percent = 100;
     stall_bursts = 1'b0;
+    room_flicker = 1'b0;
     for (int i = 0; i < 2000 && !(idle && !ar_valid && !trk_aw_valid && !bib_aw_valid); i++) begin
       @(posedge clk);
     end
@@ -657,6 +693,29 @@ module tb_hn_memif;
     for (int c = 8; c < 16; c++) held_ar += ar_per_class[c] + aw_per_class[c];
     if (held_ar < PHASE_CYCLES / 8) fail("classes with room held up");
     room_mask = '1;
+    drain();
+
+    // Room bits that change every cycle: a request chosen with room is
+    // presented only if its class still has room in the next cycle, and a
+    // presented one stays until taken
+    request_percent = 60;
+    ready_percent = 50;
+    order_mode = ORDER_FREE;
+    room_flicker = 1'b1;
+    first_aw = aw_fires;
+    held_ar = reads_done;
+    room_fell_count = 0;
+    put_back_count = 0;
+    run(PHASE_CYCLES);
+    if (reads_done - held_ar < PHASE_CYCLES / 8 || aw_fires - first_aw < PHASE_CYCLES / 8)
+      fail($sformatf(
+           "flickering room: %0d reads and %0d writes in %0d cycles",
+           reads_done - held_ar,
+           aw_fires - first_aw,
+           PHASE_CYCLES
+           ));
+    if (room_fell_count == 0) fail("flickering room: no presented request saw its room fall");
+    if (put_back_count == 0) fail("flickering room: no chosen request put back");
     drain();
 
     // Reset with reads and writes in flight, then traffic at once
