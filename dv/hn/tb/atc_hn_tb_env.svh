@@ -93,6 +93,10 @@ class atc_hn_env;
   // disturbs them on purpose
   bit check_counters_at_end;
 
+  // Set once STATUS.READY has been read set, and cleared by a reset. From
+  // then on the home node is initialized and its readies stay high.
+  bit initialized;
+
   // Watchdog
   longint last_progress;
   longint watchdog_limit;
@@ -339,7 +343,15 @@ class atc_hn_env;
     bit w_fire = vif.m_axi_wvalid && vif.m_axi_wready;
     bit b_fire = vif.m_axi_bvalid && vif.m_axi_bready;
 
-    if (!vif.rst_n) return;
+    mem.check_port();
+    if (!vif.rst_n) begin
+      initialized = 0;
+      return;
+    end
+    if (initialized
+        && !(vif.s_srsp_ready && vif.s_ack_ready && vif.m_axi_rready && vif.m_axi_bready))
+      error($sformatf("ready low after the init sweep: s_srsp %0b s_ack %0b m_axi_r %0b m_axi_b %0b",
+                      vif.s_srsp_ready, vif.s_ack_ready, vif.m_axi_rready, vif.m_axi_bready));
 
     if (req_fire)
       model.request(req_cur.op, req_cur.src, req_cur.txn, req_cur.addr, req_cur.cls, req_cur.data,
@@ -591,6 +603,8 @@ class atc_hn_env;
       reg_read(REG_STATUS, status);
       if (cycle - released > (1 << set_w) + 200) $fatal(1, "watchdog: STATUS.READY never set");
     end while (!status[STATUS_READY]);
+
+    initialized = 1;
 
     // A poll takes three cycles, so allow that much past the sweep's bound
     if (cycle - released > (1 << set_w) + 16 + 4)

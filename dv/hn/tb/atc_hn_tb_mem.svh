@@ -1,5 +1,12 @@
 // AXI4 memory behind the home node's manager port
 
+// Room of a class at the memory: tied high, closed, dropped for one cycle
+// after a high cycle at random, or one high cycle between gaps
+localparam int ROOM_HIGH = 0;
+localparam int ROOM_LOW = 1;
+localparam int ROOM_DROP = 2;
+localparam int ROOM_PULSE = 3;
+
 class atc_hn_mem_read;
   int unsigned id;
   bit [47:0] addr;
@@ -43,6 +50,28 @@ class atc_hn_mem;
   bit external;
   int unsigned external_open;
 
+  // Room bits, driven per class and cycle only with drive_room set
+  bit drive_room;
+  int ar_room_mode[HN_CLASSES];
+  int aw_room_mode[HN_CLASSES];
+  int room_drop_pct;
+  int room_gap_min;
+  int room_gap_max;
+  int ar_room_gap[HN_CLASSES];
+  int aw_room_gap[HN_CLASSES];
+
+  // Presentations at the port, per class, and what is held until its handshake
+  int unsigned ar_raised[HN_CLASSES];
+  int unsigned aw_raised[HN_CLASSES];
+  bit ar_open;
+  bit aw_open;
+  bit w_open;
+  bit [84:0] ar_held;
+  bit [84:0] aw_held;
+  bit [511:0] w_data_held;
+  bit [63:0] w_strb_held;
+  bit w_last_held;
+
   atc_hn_mem_read reads[$];
   atc_hn_mem_write aw_q[$];
   bit [511:0] w_data_q[$];
@@ -67,6 +96,9 @@ class atc_hn_mem;
     error_resp = 2'b10;
     r_index = -1;
     b_index = -1;
+    room_drop_pct = 30;
+    room_gap_min = 3;
+    room_gap_max = 8;
   endfunction
 
   function void clear();
@@ -120,6 +152,11 @@ class atc_hn_mem;
     longint now = env.cycle;
 
     if (external) return;
+    if (drive_room)
+      for (int c = 0; c < HN_CLASSES; c++) begin
+        vif.m_axi_arroom[c] = next_room(0, c);
+        vif.m_axi_awroom[c] = next_room(1, c);
+      end
     vif.m_axi_arready = !chance(ar_stall_pct);
     vif.m_axi_awready = !chance(aw_stall_pct);
     vif.m_axi_wready = !chance(w_stall_pct);
@@ -152,6 +189,90 @@ class atc_hn_mem;
         vif.m_axi_bvalid = 1'b0;
       end
     end
+  endfunction
+
+  // A class's room bit for the coming cycle, from its mode and the bit of this one
+  function bit next_room(bit write, int c);
+    int mode = write ? aw_room_mode[c] : ar_room_mode[c];
+    bit was = write ? vif.m_axi_awroom[c] : vif.m_axi_arroom[c];
+    case (mode)
+      ROOM_LOW: return 1'b0;
+      ROOM_DROP: return !(was && chance(room_drop_pct));
+      ROOM_PULSE: begin
+        int gap = write ? aw_room_gap[c] : ar_room_gap[c];
+        bit high = gap <= 0;
+        gap = high ? $urandom_range(room_gap_max, room_gap_min) : gap - 1;
+        if (write) aw_room_gap[c] = gap;
+        else ar_room_gap[c] = gap;
+        return high;
+      end
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function void set_room(int c, int mode);
+    ar_room_mode[c] = mode;
+    aw_room_mode[c] = mode;
+  endfunction
+
+  // Manager port rules, every cycle before the edge: AR, AW and W stay up
+  // and unchanged until taken, and AR and AW rise only in a cycle in which
+  // their class's room bit is high. Bytes of W under a clear strobe are
+  // undefined, so only the strobed ones are compared.
+  function void check_port();
+    bit [84:0] ar = {vif.m_axi_arid, vif.m_axi_araddr, vif.m_axi_arlen, vif.m_axi_arsize,
+                     vif.m_axi_arburst, vif.m_axi_arlock, vif.m_axi_arcache, vif.m_axi_arprot,
+                     vif.m_axi_arqos, vif.m_axi_aruser};
+    bit [84:0] aw = {vif.m_axi_awid, vif.m_axi_awaddr, vif.m_axi_awlen, vif.m_axi_awsize,
+                     vif.m_axi_awburst, vif.m_axi_awlock, vif.m_axi_awcache, vif.m_axi_awprot,
+                     vif.m_axi_awqos, vif.m_axi_awuser};
+    if (external) return;
+    if (!vif.rst_n) begin
+      ar_open = 0;
+      aw_open = 0;
+      w_open = 0;
+      return;
+    end
+
+    if (ar_open) begin
+      if (!vif.m_axi_arvalid)
+        env.error($sformatf("memory: ARVALID of ID %0d fell before its handshake", ar_held[84:77]));
+      else if (ar != ar_held)
+        env.error($sformatf("memory: AR of ID %0d changed before its handshake", ar_held[84:77]));
+    end else if (vif.m_axi_arvalid) begin
+      ar_raised[vif.m_axi_aruser]++;
+      if (!vif.m_axi_arroom[vif.m_axi_aruser])
+        env.error($sformatf("memory: ARVALID raised for ID %0d of class %0d with m_axi_arroom[%0d] low",
+                            vif.m_axi_arid, vif.m_axi_aruser, vif.m_axi_aruser));
+    end
+    ar_open = vif.m_axi_arvalid && !vif.m_axi_arready;
+    ar_held = ar;
+
+    if (aw_open) begin
+      if (!vif.m_axi_awvalid)
+        env.error($sformatf("memory: AWVALID of ID %0d fell before its handshake", aw_held[84:77]));
+      else if (aw != aw_held)
+        env.error($sformatf("memory: AW of ID %0d changed before its handshake", aw_held[84:77]));
+    end else if (vif.m_axi_awvalid) begin
+      aw_raised[vif.m_axi_awuser]++;
+      if (!vif.m_axi_awroom[vif.m_axi_awuser])
+        env.error($sformatf("memory: AWVALID raised for ID %0d of class %0d with m_axi_awroom[%0d] low",
+                            vif.m_axi_awid, vif.m_axi_awuser, vif.m_axi_awuser));
+    end
+    aw_open = vif.m_axi_awvalid && !vif.m_axi_awready;
+    aw_held = aw;
+
+    if (w_open) begin
+      bit changed = vif.m_axi_wstrb != w_strb_held || vif.m_axi_wlast != w_last_held;
+      for (int b = 0; b < 64; b++)
+        if (w_strb_held[b] && vif.m_axi_wdata[b*8+:8] != w_data_held[b*8+:8]) changed = 1;
+      if (!vif.m_axi_wvalid) env.error("memory: WVALID fell before its handshake");
+      else if (changed) env.error("memory: W beat changed before its handshake");
+    end
+    w_open = vif.m_axi_wvalid && !vif.m_axi_wready;
+    w_data_held = vif.m_axi_wdata;
+    w_strb_held = vif.m_axi_wstrb;
+    w_last_held = vif.m_axi_wlast;
   endfunction
 
   // Handshakes of this cycle
