@@ -919,11 +919,21 @@ Memory                 An AXI4 slave in place of the slice. Reads and
                        a failed write leaves the line as it was. R and B
                        can each be held back and released together. The
                        performance tests use a fixed latency and no stalls.
+                       The room bits of a class can be tied high, held
+                       low, dropped for one cycle after a high cycle at
+                       random, or raised for one cycle between gaps of 3
+                       to 8. Every cycle the memory checks that AR, AW and
+                       W stay up and unchanged until taken, and that AR and
+                       AW rise only in a cycle in which their class's room
+                       bit is high.
 APB driver             Register reads and writes, polls of STATUS.
 Watchdog               Ends a test that stops making progress.
 =====================  ======================================================
 
-Each test starts with a reset and waits for the init sweep. A test's name
+Each test starts with a reset and waits for the init sweep. From the STATUS
+read that finds READY set until the next reset, the testbench checks in
+every cycle that ``s_srsp_ready``, ``s_ack_ready``, ``m_axi_rready`` and
+``m_axi_bready`` are high. A test's name
 may carry a variant after a dot, and ``@N`` in ``dv/hn/tests/list.txt``
 selects the ``SET_W`` build. Most tests run at ``SET_W`` 2, so that sets fill
 quickly, and the full-size variants at 10.
@@ -1294,6 +1304,33 @@ hn_reset_first_cycle              Exact mode. Three resets, each with a request
                                   once, STATUS.READY is still clear, and the
                                   request is taken in the first cycle
                                   ``s_req_ready`` is high
+hn_room_drop                      Class 13's ``m_axi_arroom`` and
+                                  ``m_axi_awroom`` bits high for one cycle in
+                                  every four to nine, with ARREADY and AWREADY
+                                  high, under ReadUnique, ReadShared and
+                                  ReadOnce misses, WriteUnique, WriteBack and
+                                  the dirty write of a ReadShared, beside class
+                                  2 with its bits high. Then random traffic with
+                                  the bits of classes 5 and 13 dropped for
+                                  single cycles and AR and AW stalls. Then class
+                                  13 without room for 1,500 cycles while every
+                                  class 2 request completes within 300 cycles of
+                                  its handshake, and class 13's requests
+                                  complete once its bits return
+hn_init_ready                     Resets of 6, 3, 13 and 4 cycles, the first
+                                  from power-up and the others in random
+                                  traffic, with STATUS polled back to back from
+                                  the first cycle with ``rst_n`` high. Every
+                                  ready, valid and room output of the request,
+                                  snoop, snoop response, completion, CompAck
+                                  and manager ports stays low in reset, in the
+                                  first ``2**SET_W`` cycles and up to the setup
+                                  cycle of the last read that finds READY
+                                  clear. READY is read set within the sweep's
+                                  bound, and a request waiting from reset on is
+                                  taken in the first cycle of ``s_req_ready``
+                                  (in alternate rounds, of its room bit)
+hn_init_ready.full_size           The same at ``SET_W`` 10, two resets
 ================================  ================================================
 
 Every request other than a WriteUnique carries random strobes, and every
@@ -1320,6 +1357,14 @@ gives no bound, so the slack is not a limit of the design. The test prints
 how many bits were checked high, low and by a reserve alone, and how many
 were left undecided. ``hn_isolation`` runs 40,000 cycles and is the longest
 home node test (about 100 s of CPU in Verilator).
+
+``hn_init_ready`` checks the closed ports up to the setup cycle of the
+last STATUS read that finds READY clear, and no further, because the
+specification does not say in which phase of a read the register is
+sampled. READY only rises after a reset, so a read that finds it clear
+proves it clear in its setup cycle either way. The sweep clears one set a
+cycle, so READY is also clear in the first ``2**SET_W`` cycles after
+``rst_n`` rises.
 
 Cover points
 ~~~~~~~~~~~~
