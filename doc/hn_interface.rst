@@ -825,7 +825,12 @@ A read of class ``c`` is presented (ARVALID raised) only in a cycle in which
 ``m_axi_arroom[c]`` is high, and then stays presented until its handshake as
 AXI requires, even if the room bit falls. Writes follow ``m_axi_awroom`` the
 same way, and W beats are not gated. A class without room delays only its
-own accesses. With the room bits tied high the port is a plain AXI4 manager.
+own accesses. An access is chosen by the room bits of one cycle and
+presented in the next only if its bit is still high, otherwise it waits to
+be chosen again. A class is therefore served only when its bit stays high
+for two cycles in a row. The slice's bits fall only when the slice takes a
+request or its quotas are written. With the room bits tied high the port
+is a plain AXI4 manager.
 
 Errors
 ------

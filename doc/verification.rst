@@ -921,8 +921,8 @@ Memory                 An AXI4 slave in place of the slice. Reads and
                        performance tests use a fixed latency and no stalls.
                        The room bits of a class can be tied high, held
                        low, dropped for one cycle after a high cycle at
-                       random, or raised for one cycle between gaps of 3
-                       to 8. Every cycle the memory checks that AR, AW and
+                       random, or raised for two cycles between gaps of
+                       3 to 8. Every cycle the memory checks that AR, AW and
                        W stay up and unchanged until taken, and that AR and
                        AW rise only in a cycle in which their class's room
                        bit is high.
@@ -1308,8 +1308,8 @@ hn_reset_first_cycle              Exact mode. Three resets, each with a request
                                   request is taken in the first cycle
                                   ``s_req_ready`` is high
 hn_room_drop                      Class 13's ``m_axi_arroom`` and
-                                  ``m_axi_awroom`` bits high for one cycle in
-                                  every four to nine, with ARREADY and AWREADY
+                                  ``m_axi_awroom`` bits high for two cycles
+                                  in every five to ten, with ARREADY and AWREADY
                                   high, under ReadUnique, ReadShared and
                                   ReadOnce misses, WriteUnique, WriteBack and
                                   the dirty write of a ReadShared, beside class

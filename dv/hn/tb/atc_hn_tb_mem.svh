@@ -1,7 +1,7 @@
 // AXI4 memory behind the home node's manager port
 
 // Room of a class at the memory: tied high, closed, dropped for one cycle
-// after a high cycle at random, or one high cycle between gaps
+// after a high cycle at random, or two high cycles between gaps
 localparam int ROOM_HIGH = 0;
 localparam int ROOM_LOW = 1;
 localparam int ROOM_DROP = 2;
@@ -201,7 +201,8 @@ class atc_hn_mem;
       ROOM_PULSE: begin
         int gap = write ? aw_room_gap[c] : ar_room_gap[c];
         bit high = gap <= 0;
-        gap = high ? $urandom_range(room_gap_max, room_gap_min) : gap - 1;
+        if (!high) gap = gap - 1;
+        else if (was) gap = $urandom_range(room_gap_max, room_gap_min);
         if (write) aw_room_gap[c] = gap;
         else ar_room_gap[c] = gap;
         return high;

@@ -77,7 +77,7 @@ package atc_hn_tb_port_tests_pkg;
       large_caches();
       env.mem.drive_room = 1;
 
-      // Class 13's bits high for one cycle, then low for 3 to 8, with AR and
+      // Class 13's bits high for two cycles, then low for 3 to 8, with AR and
       // AW taken at once. Class 2 has room throughout.
       env.mem.ar_stall_pct = 0;
       env.mem.aw_stall_pct = 0;
@@ -85,7 +85,7 @@ package atc_hn_tb_port_tests_pkg;
       reads_before = env.mem.ar_raised[blocked];
       writes_before = env.mem.aw_raised[blocked];
       for (int round = 0; round < 3; round++) mixed_batch(blocked, other, 2000, "room pulses");
-      $display("hn_room_drop: %0d reads and %0d writes of class %0d presented in one-cycle room pulses",
+      $display("hn_room_drop: %0d reads and %0d writes of class %0d presented in two-cycle room pulses",
                env.mem.ar_raised[blocked] - reads_before, env.mem.aw_raised[blocked] - writes_before,
                blocked);
       if (env.mem.ar_raised[blocked] - reads_before < 30 || env.mem.aw_raised[blocked] - writes_before < 12)
