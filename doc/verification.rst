@@ -919,6 +919,8 @@ Memory                 An AXI4 slave in place of the slice. Reads and
                        a failed write leaves the line as it was. R and B
                        can each be held back and released together. The
                        performance tests use a fixed latency and no stalls.
+                       A share of the accesses can take a second, longer
+                       latency, as the slice's misses would.
 APB driver             Register reads and writes, polls of STATUS.
 Watchdog               Ends a test that stops making progress.
 =====================  ======================================================
@@ -1294,6 +1296,15 @@ hn_reset_first_cycle              Exact mode. Three resets, each with a request
                                   once, STATUS.READY is still clear, and the
                                   request is taken in the first cycle
                                   ``s_req_ready`` is high
+hn_full_rate                      Every class at RESERVE 0 and MAX 64, 32 nodes
+                                  offering a request every cycle, no backpressure
+                                  on any channel, and the slice answering most
+                                  accesses in 4 to 12 cycles and 12 % in 100 to
+                                  200. Of 6,000 cycles the model must hold at
+                                  least 60 requests in 4,000, ``s_req_ready``
+                                  must fall (a full tracker) in at least 100,
+                                  and all 16 classes must be seen. The oldest
+                                  request in flight is printed
 ================================  ================================================
 
 Every request other than a WriteUnique carries random strobes, and every

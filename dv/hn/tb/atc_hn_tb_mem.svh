@@ -27,6 +27,10 @@ class atc_hn_mem;
   // Latency and backpressure
   int latency_min;
   int latency_max;
+  // A share of the accesses answered late, as a slice answers its misses
+  int slow_pct;
+  int slow_min;
+  int slow_max;
   int ar_stall_pct;
   int aw_stall_pct;
   int w_stall_pct;
@@ -108,6 +112,7 @@ class atc_hn_mem;
   endfunction
 
   function int draw_latency();
+    if (slow_pct != 0 && chance(slow_pct)) return $urandom_range(slow_max, slow_min);
     return $urandom_range(latency_max, latency_min);
   endfunction
 

@@ -55,6 +55,7 @@ package atc_hn_tb_quota_tests_pkg;
         "hn_bounded_wait.set": test_bounded_set();
         "hn_bounded_wait.quota": test_bounded_quota();
         "hn_compack_wb_buffer.class_max": test_compack_class_max();
+        "hn_full_rate": test_full_rate();
         default: begin
           super.run(name);
           return;
@@ -318,7 +319,7 @@ package atc_hn_tb_quota_tests_pkg;
 
       // Class 1 is heavy and fills the shared entries, class 3 comes in bursts
       for (int n = 8; n < 16; n++) begin
-        env.nodes[n].max_open = 8;
+        env.nodes[n].max_open = plusarg("OPEN", 8);
         env.nodes[n].ops_left = 2 * ops;
       end
       for (int n = 24; n < 32; n++) env.nodes[n].issue_pct = 4;
@@ -1052,6 +1053,82 @@ package atc_hn_tb_quota_tests_pkg;
       env.wait_quiet();
       watching = 0;
       $display("hn_compack_wb_buffer.class_max: peak entries of class 0 %0d, class 1 %0d", peak[0], peak[1]);
+    endtask
+
+    // Test 8: the tracker full for a long stretch, with a request offered
+    // every cycle and nothing held back on any channel
+    task test_full_rate();
+      int cycles = plusarg("CYCLES", 6000);
+      int need_near = cycles * 2 / 3;
+      int need_full = 100;
+      int near_cycles = 0;
+      int run_length = 0;
+      int longest = 0;
+      int full_cycles = 0;
+      longint oldest = 0;
+      int counts[HN_CLASSES];
+      bit [HN_CLASSES-1:0] classes_seen = '0;
+      start(0);
+      for (int c = 0; c < HN_CLASSES; c++) set_trk_quota(c, 0, HN_TRACKERS);
+      random_setup(plusarg("LINES", 192), 16, 16, 1 << 30);
+      foreach (env.nodes[n]) begin
+        env.nodes[n].issue_pct = 100;
+        env.nodes[n].max_open = 8;
+        env.nodes[n].snoop_delay_min = 0;
+        env.nodes[n].snoop_delay_max = 4;
+      end
+      env.snp_ready_pct = 100;
+      env.cmp_ready_pct = 100;
+      env.logging = 0;
+
+      // Most slice accesses are answered at once, which keeps the channels
+      // busy. A few take as long as a slice miss, which keeps the tracker
+      // full at this rate.
+      env.mem.latency_min = 4;
+      env.mem.latency_max = 12;
+      env.mem.slow_pct = 12;
+      env.mem.slow_min = 100;
+      env.mem.slow_max = 200;
+      env.mem.ar_stall_pct = 0;
+      env.mem.aw_stall_pct = 0;
+      env.mem.w_stall_pct = 0;
+
+      // The model counts a request from its handshake and the holding buffer
+      // has two places, so 60 held by the model is at least 58 entries. With
+      // every RESERVE 0, s_req_ready falls only after a cycle in which a
+      // waiting request found no free entry, that is with all 64 busy.
+      for (int i = 0; i < cycles; i++) begin
+        int held = 0;
+        env.wait_cycles(1);
+        #2;
+        env.model.entries_by_class(counts);
+        foreach (counts[c]) begin
+          held += counts[c];
+          if (counts[c] != 0) classes_seen[c] = 1'b1;
+        end
+        if (!env.vif.s_req_ready) full_cycles++;
+        if (held >= HN_TRACKERS - 4) begin
+          near_cycles++;
+          run_length++;
+        end else begin
+          run_length = 0;
+        end
+        if (run_length > longest) longest = run_length;
+        foreach (env.nodes[n])
+          foreach (env.nodes[n].open[t])
+            if (env.nodes[n].open[t].accepted && env.cycle - env.nodes[n].open[t].accept_cycle > oldest)
+              oldest = env.cycle - env.nodes[n].open[t].accept_cycle;
+      end
+      foreach (env.nodes[n]) env.nodes[n].ops_left = 0;
+
+      $display("FIGURE hn_full_rate 60 requests held in %0d of %0d cycles, longest run %0d, s_req_ready low in %0d",
+               near_cycles, cycles, longest, full_cycles);
+      $display("FIGURE hn_full_rate oldest request in flight %0d cycles, %0d completions", oldest, env.cmp_count);
+      if (near_cycles < need_near)
+        env.error($sformatf("tracker near full in %0d cycles, the test needs %0d", near_cycles, need_near));
+      if (full_cycles < need_full)
+        env.error($sformatf("tracker full in %0d cycles, the test needs %0d", full_cycles, need_full));
+      if (classes_seen != '1) env.error($sformatf("requests of classes %h only, the test needs all", classes_seen));
     endtask
   endclass
 endpackage
