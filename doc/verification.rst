@@ -1296,6 +1296,14 @@ hn_reset_first_cycle              Exact mode. Three resets, each with a request
                                   once, STATUS.READY is still clear, and the
                                   request is taken in the first cycle
                                   ``s_req_ready`` is high
+hn_reset_short                    Resets of one, two and three cycles, then three
+                                  of one to four, each taken in the cycle after a
+                                  request handshake so that lookups are in the
+                                  pipeline. Outputs low in every reset cycle, a
+                                  request at the port from the first cycle after
+                                  it, taken in the first cycle ``s_req_ready`` is
+                                  high and completed as a miss, and random
+                                  traffic checked by the model
 hn_full_rate                      Every class at RESERVE 0 and MAX 64, 32 nodes
                                   offering a request every cycle, no backpressure
                                   on any channel, and the slice answering most

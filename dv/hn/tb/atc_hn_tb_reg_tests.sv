@@ -35,6 +35,7 @@ package atc_hn_tb_reg_tests_pkg;
         "hn_error_burst": test_error_burst();
         "hn_reset_busy": test_reset_busy();
         "hn_reset_first_cycle": test_reset_first_cycle();
+        "hn_reset_short": test_reset_short();
         default: begin
           super.run(name);
           return;
@@ -815,6 +816,86 @@ package atc_hn_tb_reg_tests_pkg;
         read_shared(round + 4, x);
         request(round + 1, REQ_UPGRADE, x, t);
       end
+    endtask
+
+    // Resets of one to four cycles in the middle of traffic, each taken right
+    // after a request handshake so that lookups are in the pipeline
+    task test_reset_short();
+      int lengths[$] = '{1, 2, 3};
+      bit [47:0] pool[$];
+      start(0);
+      random_setup(plusarg("LINES", 96), 16, 6, 1 << 30);
+      pool = env.nodes[0].pool;
+      repeat (plusarg("EXTRA", 3)) lengths.push_back($urandom_range(4, 1));
+
+      foreach (lengths[round]) begin
+        atc_hn_request first;
+        longint released;
+        longint opened = -1;
+        longint ready_cycle = -1;
+        longint last_not_ready = -1;
+        bit [31:0] status;
+        int low = lengths[round];
+
+        env.wait_cycles($urandom_range(500, 200));
+        while (env.last_req_cycle < env.cycle - 1) env.wait_cycles(1);
+        if (env.quiet()) env.error("no traffic in flight at the reset, case not reached");
+
+        // The env ignores this cycle's handshakes once rst_n is low, and
+        // the request queued now is presented from the next cycle on
+        env.vif.rst_n = 1'b0;
+        #2;
+        $display("hn_reset_short: round %0d, a %0d-cycle reset at cycle %0d", round, low, env.cycle);
+        env.clear_all();
+        first = env.nodes[round % HN_CNODES].issue(REQ_READ_SHARED, pool[round]);
+        for (int i = 0; i < low; i++) begin
+          string open;
+          env.wait_cycles(1);
+          open = open_ports();
+          if (env.vif.s_apb_pready) open = {open, " PREADY"};
+          if (env.vif.irq) open = {open, " irq"};
+          if (open != "") env.error($sformatf("round %0d, cycle %0d of a %0d-cycle reset:%s", round, i + 1,
+                                              low, open));
+        end
+        env.vif.rst_n = 1'b1;
+        #2;
+        released = env.cycle;
+        if (env.req_cur != first) env.error($sformatf("round %0d: first request not at the port at release", round));
+
+        fork
+          while (ready_cycle < 0) begin
+            @(negedge env.vif.clk);
+            #2;
+            if (opened < 0 && open_ports() != "") opened = env.cycle;
+            if (env.vif.s_req_ready) ready_cycle = env.cycle;
+          end
+        join_none
+        do begin
+          env.reg_read(REG_STATUS, status);
+          if (!status[STATUS_READY]) last_not_ready = env.cycle - 2;
+          if (env.cycle - released > (1 << env.set_w) + 200) $fatal(1, "watchdog: STATUS.READY never set");
+        end while (!status[STATUS_READY]);
+        if (env.cycle - released > (1 << env.set_w) + 16 + 4)
+          env.error($sformatf("round %0d: STATUS.READY set %0d cycles after a %0d-cycle reset, bound %0d", round,
+                              env.cycle - released, low, (1 << env.set_w) + 16));
+        env.last_progress = env.cycle;
+        wait_done(first);
+        if (opened >= 0 && opened <= last_not_ready)
+          env.error($sformatf("round %0d: ports open at %0d while STATUS.READY read clear at %0d", round, opened,
+                              last_not_ready));
+        if (first.accept_cycle != ready_cycle)
+          env.error($sformatf("round %0d: first request accepted at %0d, s_req_ready first high at %0d", round,
+                              first.accept_cycle, ready_cycle));
+        expect_completion($sformatf("round %0d, first request after a %0d-cycle reset", round, low), first,
+                          CMP_COMPDATA, GRANT_E);
+        $display("hn_reset_short: round %0d, first request accepted %0d cycles after release", round,
+                 first.accept_cycle - released);
+
+        // Traffic again on the same lines, which now read as the slice's reset contents
+        traffic(pool, 1 << 30);
+      end
+      traffic(pool, plusarg("OPS", 40));
+      wait_ops_done();
     endtask
   endclass
 endpackage
