@@ -169,6 +169,11 @@ reset_mid           Three rounds of reset under random traffic. The first
                     must take between one and about one cycle per set, and
                     the request must complete as the reset model predicts.
                     An exact-mode sequence and a counter check follow.
+reset_short         Resets of one, two and three cycles under random traffic
+                    with reads, writes and fetches open. A read or write is
+                    valid from the first cycle after each reset and checked
+                    as in reset_mid, then 150 exact-mode requests and a
+                    counter check follow.
 regs                Every register's reset value, ID during the sweep, a
                     register write during the sweep, read-write fields,
                     counters and error counts cleared by a write, read-only

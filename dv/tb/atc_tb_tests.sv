@@ -367,6 +367,7 @@ package atc_tb_tests_pkg;
         "random_multi": test_random_multi();
         "errors": test_errors();
         "reset_mid": test_reset_mid();
+        "reset_short": test_reset_short();
         "regs": test_regs();
         "perf_latency": test_perf_latency();
         "perf_throughput": test_perf_throughput();
@@ -800,6 +801,99 @@ package atc_tb_tests_pkg;
         // The model's reset state predicts what follows
         for (int i = 0; i < arg("OPS", 300); i++)
         exact_random_op(traffic_classes[$urandom_range(traffic_classes.size()-1)]);
+        check_counters(1);
+      end
+    endtask
+
+    // Requests accepted by the slice and not yet answered
+    function int open_requests(bit is_write);
+      int count = 0;
+      for (int id = 0; id < 256; id++)
+        count += is_write ? env.requester.write_pending[id].size() : env.requester.read_pending[id].size();
+      return count;
+    endfunction
+
+    // Drive a request at a falling edge, so that the slice sees it valid at
+    // the next rising edge. After reset that is the first cycle out of it.
+    function void present_now(atc_req req);
+      if (env.exact && env.reaches_cache(req)) env.exact_queue.push_back(req);
+      env.requester.outstanding++;
+      req.create_cycle = env.cycle;
+      if (req.is_write) begin
+        env.requester.aw_current = req;
+        env.requester.w_queue.push_back(req);
+        env.requester.drive_aw(req);
+      end else begin
+        env.requester.ar_current = req;
+        env.requester.drive_ar(req);
+      end
+    endfunction
+
+    task test_reset_short();
+      int lengths[3] = '{1, 2, 3};
+      start(1);
+      foreach (lengths[round]) begin
+        longint last_not_ready;
+        longint first_ready;
+        atc_req first;
+        bit [47:0] line;
+        int tries = 0;
+
+        // Random traffic until reads and writes are both in flight
+        traffic_stop = 0;
+        env.exact = 0;
+        env.requester.rready_rate = 70;
+        env.requester.bready_rate = 70;
+        set_traffic(6, 24, 6, 8);
+        write_percent = 40;
+        fork
+          random_traffic(100000, 32);
+        join_none
+        env.wait_cycles($urandom_range(800, 200));
+        while ((open_requests(0) == 0 || open_requests(1) == 0 || env.memory.fetch_outstanding == 0)
+               && tries++ < 2000)
+          env.wait_cycles(1);
+        if (open_requests(0) == 0 || open_requests(1) == 0 || env.memory.fetch_outstanding == 0)
+          env.error($sformatf("round %0d: %0d reads, %0d writes and %0d fetches open, the test needs all three",
+                              round, open_requests(0), open_requests(1), env.memory.fetch_outstanding));
+        traffic_stop = 1;
+        env.note($sformatf("reset of %0d cycles with %0d reads, %0d writes, %0d fetches and %0d write-backs open",
+                           lengths[round], open_requests(0), open_requests(1),
+                           env.memory.fetch_outstanding, env.memory.wb_outstanding));
+        env.reset(lengths[round]);
+
+        // First access, valid from the first cycle after reset
+        env.exact = 1;
+        set_traffic(3, 20, 3, 1);
+        line = any_offset(line_addr(traffic_sets[0], traffic_tags[0]));
+        if (round % 2 == 0) first = make_read(random_id(), line, traffic_classes[0]);
+        else first = make_write(random_id(), line, traffic_classes[0], random_line(), partial_strobe());
+        present_now(first);
+        #1;
+        if (!(first.is_write ? env.vif.s_axi_awvalid : env.vif.s_axi_arvalid))
+          env.error($sformatf("round %0d: first %s not presented in the first cycle after reset", round,
+                              first.describe()));
+        while (traffic_running) env.wait_cycles(1);
+        env.wait_ready(last_not_ready, first_ready);
+        env.wait_done(first);
+        if (first_ready - env.release_cycle < init_rows || first_ready - env.release_cycle > init_rows + 64)
+          env.error($sformatf("round %0d: init took %0d cycles for %0d sets and 512 histories", round,
+                              first_ready - env.release_cycle, sets));
+        if (env.first_upstream_ready >= 0 && env.first_upstream_ready < last_not_ready)
+          env.error($sformatf("round %0d: upstream ready in cycle %0d, STATUS.READY still clear in cycle %0d",
+                              round, env.first_upstream_ready, last_not_ready));
+        if (!first.accepted || first.accept_cycle < last_not_ready)
+          env.error($sformatf("round %0d: first %s accepted in cycle %0d, STATUS.READY clear in cycle %0d",
+                              round, first.describe(), first.accept_cycle, last_not_ready));
+        if (first.last_resp() != AXI_OKAY)
+          env.error($sformatf("round %0d: first %s answered %0d", round, first.describe(), first.last_resp()));
+        else if (!first.is_write && first.rdata[0] != env.model.line(line))
+          env.error($sformatf("round %0d: first %s returned %0h, expected %0h", round, first.describe(),
+                              first.rdata[0], env.model.line(line)));
+
+        // The model's reset state predicts what follows
+        for (int i = 0; i < arg("OPS", 150); i++)
+          exact_random_op(traffic_classes[$urandom_range(traffic_classes.size() - 1)]);
         check_counters(1);
       end
     endtask
