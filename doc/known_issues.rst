@@ -88,7 +88,7 @@ replacement loops and scans, and the resets in traffic) run in Verilator in
 CI, and in the event simulator only in ``make test-long``. Each took 45 s or
 more there in a CI run with eight jobs, 1,760 s of the 2,991 s that the
 slice's event-simulator runs took together. Dropping them keeps CI well
-inside its limit on a two-core machine. The other 56 slice tests and every
+inside its limit on a two-core machine. The other 57 slice tests and every
 home node test run in both simulators in CI.
 
 Mutants
