@@ -169,6 +169,11 @@ reset_mid           Three rounds of reset under random traffic. The first
                     must take between one and about one cycle per set, and
                     the request must complete as the reset model predicts.
                     An exact-mode sequence and a counter check follow.
+reset_short         Resets of one, two and three cycles under random traffic
+                    with reads, writes and fetches open. A read or write is
+                    valid from the first cycle after each reset and checked
+                    as in reset_mid, then 150 exact-mode requests and a
+                    counter check follow.
 regs                Every register's reset value, ID during the sweep, a
                     register write during the sweep, read-write fields,
                     counters and error counts cleared by a write, read-only
@@ -926,6 +931,8 @@ Memory                 An AXI4 slave in place of the slice. Reads and
                        W stay up and unchanged until taken, and that AR and
                        AW rise only in a cycle in which their class's room
                        bit is high.
+                       A share of the accesses can take a second, longer
+                       latency, as the slice's misses would.
 APB driver             Register reads and writes, polls of STATUS.
 Watchdog               Ends a test that stops making progress.
 =====================  ======================================================
@@ -1334,6 +1341,23 @@ hn_init_ready                     Resets of 6, 3, 13 and 4 cycles, the first
                                   taken in the first cycle of ``s_req_ready``
                                   (in alternate rounds, of its room bit)
 hn_init_ready.full_size           The same at ``SET_W`` 10, two resets
+hn_reset_short                    Resets of one, two and three cycles, then three
+                                  of one to four, each taken in the cycle after a
+                                  request handshake so that lookups are in the
+                                  pipeline. Outputs low in every reset cycle, a
+                                  request at the port from the first cycle after
+                                  it, taken in the first cycle ``s_req_ready`` is
+                                  high and completed as a miss, and random
+                                  traffic checked by the model
+hn_full_rate                      Every class at RESERVE 0 and MAX 64, 32 nodes
+                                  offering a request every cycle, no backpressure
+                                  on any channel, and the slice answering most
+                                  accesses in 4 to 12 cycles and 12 % in 100 to
+                                  200. Of 6,000 cycles the model must hold at
+                                  least 60 requests in 4,000, ``s_req_ready``
+                                  must fall (a full tracker) in at least 100,
+                                  and all 16 classes must be seen. The oldest
+                                  request in flight is printed
 ================================  ================================================
 
 Every request other than a WriteUnique carries random strobes, and every
