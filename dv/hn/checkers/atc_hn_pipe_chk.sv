@@ -87,7 +87,7 @@ module atc_hn_pipe_chk #(
     if (nru_wr_en) shadow_nru[filt_wr_addr] <= nru_wr_data;
   end
 
-  // Init sweep length
+  // Cycles since reset, for the init sweep and the issue latency
   int unsigned cycles_out_of_reset;
 
   always_ff @(posedge clk) begin
@@ -160,11 +160,11 @@ module atc_hn_pipe_chk #(
   a_no_lookup_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !s3_valid && !s2_valid_reg);
 
-  // Every issue reaches S3 three cycles later
+  // Every issue reaches S3 three cycles later. A reset in any of those
+  // cycles drops it, so rst_n must have been high through all three.
   a_issue_to_s3 :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, ISSUE_TO_S3
-  ) |-> s3_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cycles_out_of_reset >= ISSUE_TO_S3 |-> s3_valid == $past(
       iss_valid && iss_ready, ISSUE_TO_S3
   ) && (!s3_valid || s3_idx == $past(
       iss_idx, ISSUE_TO_S3
