@@ -54,6 +54,14 @@ module atc_data_chk (
     end
   end
 
+  // Cycles since reset, up to the depth of the D pipeline
+  logic [2:0] since_reset = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != 3'd4) since_reset <= since_reset + 3'd1;
+  end
+
   // Queue
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) dwq_push && dwq_full |-> dwq_pop);
@@ -102,19 +110,21 @@ module atc_data_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_valid && s3_op == OP_WRITE && s3_full |-> &wdb_rd_strb);
 
-  // Outputs against the S3 bus
+  // Outputs against the S3 bus. A reset clears every D stage, so an output
+  // also needs rst_n high in each cycle since its S3 cycle.
   a_read_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) d3_rd_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) d3_rd_valid |-> since_reset >= 3'd3 && $past(
       s3_valid && s3_op == OP_READ && s3_kind == KIND_HIT, 3
   ));
 
   a_write_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) d4_wr_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) d4_wr_valid |-> since_reset == 3'd4 && $past(
       s3_valid && s3_op == OP_WRITE, 4
   ));
 
   a_wbb_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) wbb_wr_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wbb_wr_valid |-> since_reset == 3'd4 && $past(
       s3_valid && (s3_evict_dirty || (s3_op == OP_WRITE && s3_kind == KIND_BYPASS)), 4
   ));
 

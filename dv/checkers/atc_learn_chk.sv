@@ -59,10 +59,12 @@ module atc_learn_chk (
   localparam ROW_COUNT_LSB = 336;
   localparam COUNT_W = 8;
 
-  logic past_valid;
+  // Cycles since reset, up to the P1 to P3 distance
+  logic [1:0] since_reset = '0;
 
   always_ff @(posedge clk) begin
-    past_valid <= rst_n;
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != 2'd2) since_reset <= since_reset + 2'd1;
   end
 
   // Per-class state
@@ -75,7 +77,7 @@ module atc_learn_chk (
 
       // One step a cycle at most, so a wrap past 0 or 1023 shows as a jump
       a_psel_step :
-      assert property (@(posedge clk) disable iff (!rst_n) past_valid && !$past(
+      assert property (@(posedge clk) disable iff (!rst_n) since_reset != 2'd0 && !$past(
           lrn_clear
       ) |-> (psel_reg[g*PSEL_W+:PSEL_W] == $past(
           psel_reg[g*PSEL_W+:PSEL_W]
@@ -150,8 +152,11 @@ module atc_learn_chk (
   ))
   else $error("sampled access lost between P1 and P3");
 
+  // A reset between P1 and P3 clears the access, so P3 also needs rst_n high
+  // in both cycles since P1
   a_samp_no_extra :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid && samp_p3_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      samp_p3_valid |-> since_reset == 2'd2 && $past(
       samp_p1_valid, 2
   ))
   else $error("sampler P3 holds an access that never entered");
@@ -180,7 +185,7 @@ module atc_learn_chk (
 
   a_clear_covers :
   assert property (@(posedge clk) disable iff (!rst_n || lrn_clear)
-    past_valid && past_busy && !samp_busy |-> &cleared)
+    since_reset != 2'd0 && past_busy && !samp_busy |-> &cleared)
   else $error("sampler clear ended with rows not written");
 
   a_clear_port_closed :

@@ -211,9 +211,11 @@ module atc_memif_chk (
   a_r_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_hs |-> m_axi_rlast == rd_beat_seen[m_axi_rid]);
+  // A beat goes on to the MSHRs one cycle later. In the first cycle of a reset
+  // RREADY is still high, and a beat taken then is dropped with the reset.
   a_fill_beat :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid == $past(
-      r_hs
+      rst_n && r_hs
   ) && (fill_valid -> fill_idx == $past(
       m_axi_rid
   ) && fill_beat == $past(
@@ -252,9 +254,10 @@ module atc_memif_chk (
   a_b_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
       b_hs |-> !m_axi_bid[4] && wr_sent[m_axi_bid[3:0]]);
+  // The same holds for B
   a_wb_done :
   assert property (@(posedge clk) disable iff (!rst_n) wb_done_valid == $past(
-      b_hs
+      rst_n && b_hs
   ) && (wb_done_valid -> wb_done_idx == $past(
       m_axi_bid[3:0]
   ) && wb_done_resp == $past(

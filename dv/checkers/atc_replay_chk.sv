@@ -80,6 +80,14 @@ module atc_replay_chk #(
   assign s3_older = s3_replay ? older_reg[s3_rpq_idx] : 8'hff;
   assign s3_limit_reason = s3_park_reason == PARK_MSHR || s3_park_reason == PARK_WBB_CAP;
 
+  // Cycles since reset, up to the grant latency
+  logic [1:0] since_reset = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != 2'(GRANT_TO_S3)) since_reset <= since_reset + 2'd1;
+  end
+
   // Resources reported at the last park of every entry, kept here apart
   // from the entry's own copy
   logic [7:0] claims_mshr;
@@ -181,15 +189,15 @@ module atc_replay_chk #(
 
   // Nothing lost or duplicated. Every grant reaches S3 three cycles later as
   // a replay of the same entry, which is then in flight, and one tracker
-  // entry is parked at most once.
+  // entry is parked at most once. A reset in any of the three cycles drops
+  // the grant, so the latency is checked only with rst_n high through all.
   a_grant_parked :
   assert property (@(posedge clk) disable iff (!rst_n)
       rpq_grant_valid |-> valid_reg[rpq_grant_slot] && !inflight_reg[rpq_grant_slot]);
 
   a_grant_reaches_s3 :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, GRANT_TO_S3
-  ) |-> s3_replay == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset == 2'(GRANT_TO_S3) |-> s3_replay == $past(
       rpq_grant_valid, GRANT_TO_S3
   ) && (!s3_replay || s3_rpq_idx == $past(
       rpq_grant_slot, GRANT_TO_S3

@@ -313,9 +313,11 @@ module atc_wbb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) release_any |-> may_release[release_idx]);
   a_release_progress :
   assert property (@(posedge clk) disable iff (!rst_n) (|may_release) |-> release_any);
+  // A release in the first cycle of a reset is not reported, because the
+  // reset clears the flag
   a_release_reported :
   assert property (@(posedge clk) disable iff (!rst_n) wbb_freed == $past(
-      release_any
+      rst_n && release_any
   ) && wbb_valid == sh_valid && wbb_unacked == (sh_valid & ~sh_acked));
   a_bdone :
   assert property (@(posedge clk) disable iff (!rst_n)
