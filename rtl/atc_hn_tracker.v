@@ -607,8 +607,9 @@ module atc_hn_tracker #(
           rr_first(pick_req[c], pick_upper_reg[c]);
       pick_valid[c] = pick_hold_reg[c] || (|pick_req[c]);
       pick_upper_next[c] = pick_upper_reg[c];
+      // Entries above the one taken go first next time
       if (pick_valid[c] && pick_take[c]) begin
-        pick_upper_next[c] = ~(below_any(pick_grant[c][N-2:0]) | pick_grant[c]);
+        pick_upper_next[c] = below_any(pick_grant[c][N-2:0]);
       end
     end
   end
