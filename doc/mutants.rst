@@ -348,7 +348,11 @@ over ``atc_hn_resv.v``, ``atc_hn_issue.v``, ``atc_hn_regs_counters.v``,
 before any run. Seven lines fell in the filter pipeline, one each in the BIB
 and the issue arbiter, and none in the other files. The same changes took
 the lines of m62 and m67 (intake) and m70 (filter pipeline) out of the RTL,
-so those rows are recorded as gone.
+so those rows are recorded as gone. Later, the memory manager's rule that
+an access is presented only with its room bit high in that cycle rewrote
+the line of m61, which is recorded as gone too. The other nine rows on the
+memory manager and the tracker were run again at commit 2f95b1e
+(``run.py --record``) and are killed.
 
 The first run, at commit 7116daa against the unit tests of the table of
 unit files, killed m77, m79, m80 and m82 and left six alive. Each survivor
@@ -817,7 +821,7 @@ Table
      - ``assign aw_free = (!awvalid_reg || m_axi_awready) && (wq_count_reg < WQ_DEPTH);``
      - ``assign aw_free = (!awvalid_reg) && (wq_count_reg < WQ_DEPTH);``
      - hn_random.few_lines
-     - killed
+     - gone
    * - m62
      - control
      - ``atc_hn_intake.v:138``
