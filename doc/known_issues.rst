@@ -158,7 +158,7 @@ Not done yet:
   a Shared line, unexpected CompAcks) are covered by ``hn_protocol_errors``.
 * Layout and equivalence checks of the home node, its gate-level run, and
   formal proofs of its rules. The full-size home node is synthesized
-  (``make synth-hn``) and meets 2.78 ns by the estimate with 53.2 ps to
+  (``make synth-hn``) and meets 2.78 ns by the estimate with 51.5 ps to
   spare.
 
 Weaknesses:
@@ -183,3 +183,13 @@ Weaknesses:
   The testbench of the home node in front of the slice is compiled the
   same way.
 * The unit testbenches of ``dv/hn/unit`` run with ``make unit``, outside CI.
+* ``hn_reset_mid`` checks the ready outputs from a cycle count read right
+  after a falling clock edge, which can lag the clock loop by one cycle. At
+  ``SET_W`` 2 its window then ends before the sweep does, and it did not
+  catch ready outputs raised during the sweep. ``hn_init_ready`` checks
+  that window cycle by cycle.
+* Found by reading the register file, not run: an APB access whose setup
+  phase falls in the last cycle of a reset and whose access phase follows
+  it would complete with the error flag cleared by the reset, so a write
+  that should be refused completes without PSLVERR. An APB requester is
+  idle in reset, so no test presents it.
