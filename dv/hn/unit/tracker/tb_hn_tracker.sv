@@ -1,5 +1,5 @@
 // Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=2 --top-module tb_hn_tracker -Mdir build/hn_tracker -o Vtb_hn_tracker rtl/atc_hn_issue.v rtl/atc_hn_resv.v rtl/atc_hn_tracker.v dv/hn/checkers/atc_hn_tracker_chk.sv dv/hn/unit/tracker/tb_hn_tracker.sv && build/hn_tracker/Vtb_hn_tracker +seed=1 +verilator+rand+reset+2
-// Tests: random queue park full errors directed resv resv_bib
+// Tests: random queue park full errors directed resv resv_bib turns
 
 module tb_hn_tracker #(
     parameter SET_W = 2
@@ -197,6 +197,9 @@ module tb_hn_tracker #(
   bit one_set = 0;
   bit fill_ways = 0;
   int p_need_bib = 0;
+  // Turns test: in windows of this many cycles the slice takes reads, then
+  // writes, at a quarter of the rate, and then both at the full rate
+  int slow_window = 0;
   int errors = 0;
 
   task automatic fail(string what);
@@ -258,6 +261,53 @@ module tb_hn_tracker #(
   bit err_due;
   bit [HN_ERR_REC_W-1:0] err_due_rec;
   int retired_last = -1;
+
+  // Round-robin turns. While an entry asks in a channel, every other entry
+  // of the channel can be served at most once before it.
+  localparam int CHANNELS = 4;
+  localparam int CH_AR = 0;
+  localparam int CH_AW = 1;
+  localparam int CH_CMP = 2;
+  localparam int CH_RETIRE = 3;
+  bit served_ahead[CHANNELS][N][N];
+  int served_ahead_count[CHANNELS][N];
+  int served_ahead_max[CHANNELS];
+  int turn_misses[CHANNELS];
+
+  function automatic string channel_name(int channel);
+    case (channel)
+      CH_AR: return "ar";
+      CH_AW: return "aw";
+      CH_CMP: return "completion";
+      default: return "retire";
+    endcase
+  endfunction
+
+  // One cycle of a channel: the entries that asked at its start, and the
+  // entry served, if any. Only the first miss of a channel is reported. The
+  // largest count of entries served ahead of an entry in the top quarter is
+  // kept for the cover.
+  task automatic check_turn(int channel, bit asks[N], bit served, int served_idx);
+    for (int i = 0; i < N; i++) begin
+      if (!asks[i] || (served && served_idx == i)) begin
+        served_ahead[channel][i] = '{default: 0};
+        served_ahead_count[channel][i] = 0;
+      end else if (served) begin
+        if (served_ahead[channel][i][served_idx]) begin
+          if (turn_misses[channel] == 0) begin
+            fail($sformatf("%s: entry %0d served again while entry %0d waited for %0d turns",
+                           channel_name(channel), served_idx, i, served_ahead_count[channel][i]));
+          end
+          turn_misses[channel]++;
+        end
+        served_ahead[channel][i][served_idx] = 1;
+        served_ahead_count[channel][i]++;
+        if (i >= N - N / 4 && served_ahead_count[channel][i] > served_ahead_max[channel]) begin
+          served_ahead_max[channel] = served_ahead_count[channel][i];
+        end
+      end
+    end
+  endtask
 
   // Cover counts
   int cov_issue;
@@ -649,6 +699,7 @@ module tb_hn_tracker #(
     bit wres_next[N];
     bit res_ok[N];
     bit res_ev[N];
+    bit asks[N];
 
     // Allocation side
     if (alloc_ready !== (free_entries() != 0)) fail("alloc_ready");
@@ -762,6 +813,16 @@ module tb_hn_tracker #(
     held_aw_idx = aw_idx;
     held_cmp = cmp_valid && !cmp_ready;
     held_cmp_idx = cmp_idx;
+
+    // Turns in the four channels
+    for (int i = 0; i < N; i++) asks[i] = m_rd_need[i];
+    check_turn(CH_AR, asks, ar_fire, ar_idx);
+    for (int i = 0; i < N; i++) asks[i] = m_wr_need[i];
+    check_turn(CH_AW, asks, aw_fire, aw_idx);
+    for (int i = 0; i < N; i++) asks[i] = cmp_ready_of(i);
+    check_turn(CH_CMP, asks, cmp_fire, cmp_idx);
+    for (int i = 0; i < N; i++) asks[i] = retire_ready_of(i);
+    check_turn(CH_RETIRE, asks, retire_valid && any, retire_idx);
 
     for (int i = 0; i < N; i++) parked_at_start[i] = m_valid[i] && m_state[i] == M_PARK;
 
@@ -1174,6 +1235,18 @@ module tb_hn_tracker #(
         p_bib_free = 3;
         p_bib_busy = 30;
       end
+      // One request a cycle and no backpressure but on the slice reads and
+      // writes in their windows, so that with the tracker full the low
+      // entries keep asking in every channel
+      "turns": begin
+        p_alloc = 100;
+        lines = 64;
+        p_iss_ready = 100;
+        p_cmp_ready = 100;
+        p_bib_busy = 0;
+        p_foreign = 0;
+        slow_window = 300;
+      end
       "directed": begin
         directed = 1;
         extra_lookup = 0;
@@ -1204,6 +1277,10 @@ module tb_hn_tracker #(
     rst_n = 1;
 
     for (now = 0; now < cycles; now++) begin
+      if (slow_window != 0) begin
+        p_ar_ready = ((now / slow_window) % 3 == 0) ? 25 : 100;
+        p_aw_ready = ((now / slow_window) % 3 == 1) ? 25 : 100;
+      end
       drive();
       if (directed) directed_inputs();
       #1;
@@ -1249,6 +1326,11 @@ module tb_hn_tracker #(
              cov_reuse, cov_full, cov_err_entry, cov_ack_bad, cov_rd_err_cmp, cov_wr_err_cmp,
              cov_grant_m);
     $display("retire held by m_cmp %0d back-to-back m_cmp %0d", cov_cmp_held, cov_cmp_b2b);
+    $display("most turns taken ahead of a top-quarter entry: ar %0d aw %0d completion %0d retire %0d",
+             served_ahead_max[CH_AR], served_ahead_max[CH_AW], served_ahead_max[CH_CMP],
+             served_ahead_max[CH_RETIRE]);
+    $display("entries served twice ahead of a waiting one: ar %0d aw %0d completion %0d retire %0d",
+             turn_misses[CH_AR], turn_misses[CH_AW], turn_misses[CH_CMP], turn_misses[CH_RETIRE]);
     $display(
         "reservation: given %0d (parked %0d, in flight %0d) released %0d (on the line's BIB entry %0d) waking %0d, others held back %0d, holder parks set %0d full %0d, then served %0d/%0d",
         cov_assign, cov_assign_parked, cov_assign_flight, cov_release, cov_release_bib,
@@ -1282,6 +1364,13 @@ module tb_hn_tracker #(
         need(cov_rd_err_cmp > 0 && cov_wr_err_cmp > 0, "slice errors in completions");
       end
       "directed": need(directed_step >= 5, "directed sequence finished");
+      "turns": begin
+        for (int channel = 0; channel < CHANNELS; channel++) begin
+          need(served_ahead_max[channel] >= N / 8,
+               $sformatf("%s: an entry of the top quarter waiting while %0d others were served",
+                         channel_name(channel), N / 8));
+        end
+      end
       "resv", "resv_bib": begin
         need(cov_assign > 0 && cov_release > 0, "reservation given and released");
         // The release wakes every parked waiting entry, and a first waiter is
