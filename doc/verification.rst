@@ -685,7 +685,7 @@ tagpipe      ``atc_tagpipe``, ``atc_repl``,                   10
 hn_decide    ``atc_hn_decide``                                none
 hn_pipe      ``atc_hn_pipe``, ``atc_hn_decide``,              2
              ``atc_hn_bib``
-hn_tracker   ``atc_hn_tracker``, six tests                    2
+hn_tracker   ``atc_hn_tracker``, nine tests                   2
 hn_dbuf_cmp  ``atc_hn_dbuf`` and ``atc_hn_cmp``               none
 hn_intake    ``atc_hn_intake``                                none
 hn_memif     ``atc_hn_memif``                                 none
@@ -1453,9 +1453,15 @@ Bench                  Units                            What it checks
                                                         rules in the tests
                                                         random, queue, park,
                                                         full, errors (with
-                                                        unexpected CompAcks)
-                                                        and directed
-                                                        (``SET_W`` 2)
+                                                        unexpected CompAcks),
+                                                        directed, resv,
+                                                        resv_bib and turns
+                                                        (``SET_W`` 2). In
+                                                        every test no entry
+                                                        of a round-robin
+                                                        channel is served
+                                                        twice while another
+                                                        waits in it.
 ``tb_hn_intake``       ``atc_hn_intake``                Holding buffer, READY
                                                         and room, allocation
                                                         order, request checks
