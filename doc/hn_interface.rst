@@ -602,10 +602,15 @@ channel, where it leaves in its turn. The rest follows these rules.
   write.
 * Retire. A transaction retires when all its snoop responses, the R or B of
   every slice access it made, its completion's handshake on ``m_cmp`` and its
-  CompAck (if one is expected) are in. Its tracker entry, and so its home ID
-  and snoop ID, can be taken by a new request from the next cycle on. Only then is the next request of its line looked
-  up, so a later transaction never overtakes a write to the slice or a line
-  still on its way to a node.
+  CompAck (if one is expected) are in. When the CompAck is the last of
+  these, the transaction retires two cycles after its handshake, and one
+  that expects no CompAck retires in the cycle after its completion's
+  handshake. At most one transaction retires a cycle, so a retire can wait
+  behind others. Its tracker entry, and so its home ID and snoop ID, can be
+  taken by a new request from the next cycle on, which is also the first
+  cycle in which the entry counts in ``s_req_room``. Only then is the next
+  request of its line looked up, so a later transaction never overtakes a
+  write to the slice or a line still on its way to a node.
 
 Every transaction makes at most one slice access and sends at most one
 snoop. Because a line has at most one active transaction, and a line in the
@@ -1075,11 +1080,13 @@ snoop response, one R and one B a cycle.
 +===============+====================================+========================+
 | Added read    | One ReadShared at a time that      | Cycles from the        |
 | latency       | needs no snoop (a miss with an     | ``s_req`` handshake to |
-|               | invalid way, or a Shared line).    | the AR handshake, plus |
-|               | ARREADY, the room bits and         | cycles from the R      |
-|               | ``m_cmp_ready`` high.              | handshake to the       |
-|               |                                    | ``m_cmp`` handshake:   |
-|               |                                    | at most 8              |
+|               | invalid way, or a Shared line),    | the AR handshake, plus |
+|               | presented no earlier than the      | cycles from the R      |
+|               | cycle in which the previous        | handshake to the       |
+|               | transaction of its line retires    | ``m_cmp`` handshake:   |
+|               | (Order of events in a              | at most 8              |
+|               | transaction). ARREADY, the room    |                        |
+|               | bits and ``m_cmp_ready`` high.     |                        |
 +---------------+------------------------------------+------------------------+
 | Completion    | ReadOnce, and ReadShared of lines  | CompData handshakes in |
 | throughput    | already Shared, never two in       | at least 95% of 20,000 |
