@@ -29,6 +29,9 @@ class atc_policy_tests extends atc_tests;
   int peak_fetches;
   int peak_writes;
 
+  // Generator of the scan's working-set order
+  bit [31:0] order_state;
+
   function new(atc_env env);
     super.new(env);
     foreach (masks[c]) masks[c] = 16'hFFFF;
@@ -452,24 +455,43 @@ class atc_policy_tests extends atc_tests;
   endtask
 
   // Working set of half the capacity, one access each between the lines of
-  // a single-pass scan of four times the capacity
+  // a single-pass scan of four times the capacity. The working set is read in
+  // set order with 16 requests in flight, or with +SHUFFLE=1 in one random
+  // order, the same on every pass, one request at a time in exact mode.
   task test_repl_scan();
     int policy = arg("POLICY", POLICY_SRRIP);
     bit [15:0] mask = 16'(arg("MASK", 'h00FF));
+    bit shuffle = arg("SHUFFLE", 0) != 0;
     int cls;
     int capacity;
     bit [47:0] working[$];
     bit [47:0] stream[$];
+    int order[$];
     bit in_working[bit [38:0]];
     int counted = 0;
     int hits = 0;
     int scan_hits = 0;
+    longint model_hits = 0;
+    int psel_high = 0;
+    int psel_low_after = 1 << 30;
+    int psel_high_after = -1;
+    int leader_misses = 0;
+    int follower_misses = 0;
     real rate;
+    real model_rate;
 
     start(1);
     env.keep_trace = 1;
     select_policy(policy);
-    cls = $urandom_range(15);
+    // The class sets the BRRIP draws, so it comes from the order generator
+    // as well, to repeat across simulators
+    if (shuffle) begin
+      order_state = 32'(arg("SEED", 1)) * 32'h9E37_79B9 + 32'h7F4A_7C15;
+      if (order_state == 0) order_state = 1;
+      cls = int'(next_order() % 16);
+    end else begin
+      cls = $urandom_range(15);
+    end
     set_mask(cls, mask);
     settle_masks();
     capacity = sets * popcount(mask);
@@ -477,11 +499,39 @@ class atc_policy_tests extends atc_tests;
       working.push_back(line_addr(i % sets, fresh_tag()));
       in_working[working[i][47:9]] = 1;
     end
-    for (int i = 0; i < 4 * capacity; i++) begin
-      stream.push_back(working[i%working.size()]);
-      stream.push_back(line_addr(i % sets, fresh_tag()));
+
+    if (!shuffle) begin
+      for (int i = 0; i < 4 * capacity; i++) begin
+        stream.push_back(working[i%working.size()]);
+        stream.push_back(line_addr(i % sets, fresh_tag()));
+      end
+      stream_reads(stream, cls, 16);
+    end else begin
+      // Fisher-Yates from the generator, so that a seed gives the same order
+      // in every simulator
+      foreach (working[i]) order.push_back(i);
+      for (int i = working.size() - 1; i > 0; i--) begin
+        int j = int'(next_order() % 32'(i + 1));
+        int swap = order[i];
+        order[i] = order[j];
+        order[j] = swap;
+      end
+      env.exact = 1;
+      env.memory.fixed_latency = 1;
+      env.memory.min_latency = 20;
+      for (int i = 0; i < 4 * capacity; i++) begin
+        atc_req req;
+        int psel;
+        longint hits_before = env.expected_hit[cls];
+        exact_op(0, any_offset(working[order[i%working.size()]]), cls, 0, 0, req);
+        model_hits += env.expected_hit[cls] - hits_before;
+        psel = env.model.psel(cls);
+        if (psel >= 512) psel_high++;
+        if (i >= working.size() && psel < psel_low_after) psel_low_after = psel;
+        if (i >= working.size() && psel > psel_high_after) psel_high_after = psel;
+        exact_op(0, any_offset(line_addr(i % sets, fresh_tag())), cls, 0, 0, req);
+      end
     end
-    stream_reads(stream, cls, 16);
     env.drain();
 
     // Every working-set access counts, its first loads included
@@ -490,6 +540,10 @@ class atc_policy_tests extends atc_tests;
       if (seen_event.op != TRACE_READ || seen_event.kind == LOOKUP_WAIT || seen_event.cls != cls)
         continue;
       if (in_working.exists(seen_event.laddr)) begin
+        if (counted >= working.size() && seen_event.kind != LOOKUP_HIT) begin
+          if (leader_kind(int'(seen_event.laddr) & (sets - 1)) == LEADER_NONE) follower_misses++;
+          else leader_misses++;
+        end
         counted++;
         if (seen_event.kind == LOOKUP_HIT) hits++;
       end else if (seen_event.kind == LOOKUP_HIT) begin
@@ -497,16 +551,43 @@ class atc_policy_tests extends atc_tests;
       end
     end
     rate = counted == 0 ? 0.0 : 100.0 * real'(hits) / real'(counted);
-    $display(
-        "repl_scan: %s, working set %0d lines, scan %0d lines, capacity %0d (%0d sets x %0d ways), working-set hits %0d of %0d = %0.1f%% (target 85%%)",
-        policy_name(policy), working.size(), 4 * capacity, capacity, sets, popcount(mask), hits,
-        counted, rate);
+    if (!shuffle) begin
+      $display(
+          "repl_scan: %s, working set %0d lines, scan %0d lines, capacity %0d (%0d sets x %0d ways), working-set hits %0d of %0d = %0.1f%% (target 85%%)",
+          policy_name(policy), working.size(), 4 * capacity, capacity, sets, popcount(mask), hits,
+          counted, rate);
+    end else begin
+      model_rate = 100.0 * real'(model_hits) / real'(4 * capacity);
+      $display(
+          "repl_scan: %s, random order (seed %0d, class %0d), working set %0d lines, scan %0d lines, capacity %0d (%0d sets x %0d ways), working-set hits %0d of %0d = %0.2f%% (model %0.2f%%, target 85%%)",
+          policy_name(policy), arg("SEED", 1), cls, working.size(), 4 * capacity, capacity, sets,
+          popcount(mask), hits, counted, rate, model_rate);
+      if (policy == POLICY_DRRIP) begin
+        $display("repl_scan: PSEL[%0d] at 512 or above after %0.1f%% of working-set accesses", cls,
+                 100.0 * real'(psel_high) / real'(4 * capacity));
+        $display(
+            "repl_scan: after the first pass PSEL[%0d] %0d to %0d, working-set misses %0d in leader sets and %0d in followers",
+            cls, psel_low_after, psel_high_after, leader_misses, follower_misses);
+      end
+      if (env.exact_mismatches != 0)
+        env.error($sformatf("%0d lookups differed from the model", env.exact_mismatches));
+      if (model_hits != longint'(hits))
+        env.error($sformatf("%0d working-set hits, the model predicted %0d", hits, model_hits));
+    end
     if (counted != 4 * capacity)
       env.error($sformatf("%0d working-set lookups, expected %0d", counted, 4 * capacity));
     if (scan_hits != 0) env.error($sformatf("%0d scan lines hit", scan_hits));
-    if (rate < 85.0) env.error($sformatf("working-set hit rate %0.1f%%, target 85%%", rate));
+    if (rate < 85.0) env.error($sformatf("working-set hit rate %0.2f%%, target 85%%", rate));
     finish_traffic();
   endtask
+
+  // xorshift32
+  function bit [31:0] next_order();
+    order_state ^= order_state << 13;
+    order_state ^= order_state >> 17;
+    order_state ^= order_state << 5;
+    return order_state;
+  endfunction
 
   // ------------------------------------------------------------------
   // PDP learning
