@@ -34,6 +34,23 @@ These variants run outside CI (see Run outside CI).
 * ``isolation.drrip_writes``: p99 126 cycles, held up to 385 cycles
 * ``isolation.pdp_writes``: p99 126 cycles, held up to 434 cycles
 
+The scan tests that read the working set in a random order (the
+``_shuffled`` variants, Verification plan, section Working set and scan)
+miss the 85 % target under DRRIP in some orders. Every lookup of these runs
+matches the model, so the slice behaves as specified and the miss belongs
+to the policy as specified. After the first pass ``PSEL[c]`` stays between
+496 and 513, the leader sets hardly miss on the working set, and the
+follower sets lose the same working-set lines on every pass. SRRIP reaches
+87.5 % in every order. ``repl_scan.drrip_shuffled`` runs in CI, the others
+outside it.
+
+* ``repl_scan.drrip_shuffled``: 83.47 % of working-set accesses hit (target
+  85 %), seed 4, 128 KiB
+* ``repl_scan.drrip_shuffled_seed9``: 83.20 %, seed 9, 128 KiB
+* ``repl_scan.drrip_shuffled_16way``: 84.69 %, seed 1, 128 KiB with a 16-way
+  mask
+* ``repl_scan.drrip_shuffled_full_size``: 78.18 %, seed 5, full size
+
 Run outside CI
 --------------
 
@@ -82,14 +99,16 @@ and 529 of the 2,383 s in the event simulator. Each has a time-out of an
 hour in ``make test-long`` (``LONG_TIMEOUT``), where CI gives a test 15
 minutes.
 
-The slice tests of ``dv/tests/event_long.txt`` (27 tests, among them the
+The slice tests of ``dv/tests/event_long.txt`` (29 tests, among them the
 exact policy tests, the isolation tests at the specified load, the
 replacement loops and scans, and the resets in traffic) run in Verilator in
 CI, and in the event simulator only in ``make test-long``. Each took 45 s or
 more there in a CI run with eight jobs, 1,760 s of the 2,991 s that the
 slice's event-simulator runs took together. Dropping them keeps CI well
 inside its limit on a two-core machine. The other 57 slice tests and every
-home node test run in both simulators in CI.
+home node test run in both simulators in CI. The two random-order
+scans joined the list without such a measurement, beside the set-order
+scans.
 
 Mutants
 -------
@@ -114,6 +133,17 @@ Weaknesses
   states and missed above it (see the failing tests). The tag pipeline
   serves one lookup a cycle, and a streaming class spends two slots per
   miss.
+* The scan target is met under DRRIP only for some orders of the working
+  set. In set order (``repl_scan.drrip``) the working set hits 87.3 %. In a
+  random order, the same on every pass, it hit 81.93 % to 87.50 % at 128 KiB
+  with 8 ways (mean 85.60 %, 12 of 40 seeds below 85 %), 82.06 % to 87.15 %
+  with 16 ways (7 of 20 below), 78.18 % to 87.47 % at full size with 8 ways
+  (mean 84.41 %, 11 of 20 below) and 78.77 % to 86.82 % with 16 ways (6 of
+  10 below). SRRIP reaches 87.5 % in every order. Each seed was run on its
+  own with the simulator commands of ``make test`` and ``make test-long``.
+  ``make test`` runs one failing order (``repl_scan.drrip_shuffled``), and
+  ``make test-long`` runs the full-size and 16-way cases and two more orders
+  (Verification plan, Working set and scan).
 * The full slice is synthesized and timed (``make synth``: +124.9 ps by the
   layout estimate, -700 ps before repair of wide nets) but not laid out.
   Only the 128 KiB build is laid out, unit by unit, so the wiring between
