@@ -34,6 +34,21 @@ These variants run outside CI (see Run outside CI).
 * ``isolation.drrip_writes``: p99 126 cycles, held up to 385 cycles
 * ``isolation.pdp_writes``: p99 126 cycles, held up to 434 cycles
 
+The scan tests that read the working set in a random order (the
+``_shuffled`` variants, Verification plan, section Working set and scan)
+miss the 85 % target under DRRIP in some orders. Every lookup of these runs
+matches the model, so the slice behaves as specified and the miss belongs
+to the policy as specified. After the first pass ``PSEL[c]`` stays between
+496 and 513, the leader sets hardly miss on the working set, and the
+follower sets lose the same working-set lines on every pass. SRRIP reaches
+87.5 % in every order. ``repl_scan.drrip_shuffled`` runs in CI, the others
+outside it.
+
+* ``repl_scan.drrip_shuffled``: 83.47 % working-set hits (target 85 %), seed 4
+* ``repl_scan.drrip_shuffled_seed9``: 83.20 %, seed 9
+* ``repl_scan.drrip_shuffled_16way``: 84.69 %, seed 1, 16-way mask
+* ``repl_scan.drrip_shuffled_full_size``: 78.18 %, seed 5, full size
+
 Run outside CI
 --------------
 
@@ -45,40 +60,56 @@ its test. The times are from
 ``make test-verilator`` and ``make test-event`` with ``JOBS=3`` on a shared
 machine (load near 25 on eight cores), so they are high.
 
-================================  ===========  =====  ==============================
-Test                              Verilator    Event  Reason, and the test kept in CI
-================================  ===========  =====  ==============================
-``pdp_loop.lines40``              250 s        80 s   The longest test. The PDP loop
-                                                      is kept by
-                                                      ``pdp_loop.lines12``
-``pdp_loop.lines24``              158 s        77 s   As above
-``policy_exact.pdp_full_size``    58 s         58 s   Exact PDP at full size. Kept
-                                                      at 128 KiB by
-                                                      ``policy_exact.pdp``, and the
-                                                      full-size build by
-                                                      ``random_multi.full_size`` and
-                                                      ``regs.full_size``
-``policy_exact.drrip_full_size``  41 s         46 s   As above, for DRRIP
-                                                      (``policy_exact.drrip``)
-``lru_exact.full_size``           12 s         29 s   As above, for LRU
-                                                      (``lru_exact``)
-``isolation.lru``                 4 s          25 s   A known failure at twice the
-                                                      specified load (see Failing
-                                                      tests). The specified load
-                                                      is kept by the ``_light``
-                                                      variants
-``isolation.drrip``               4 s          31 s   As above
-``isolation.pdp``                 4 s          24 s   As above
-``isolation.lru_max30``           4 s          21 s   As above
-``isolation.drrip_max30``         3 s          27 s   As above
-``isolation.pdp_max30``           4 s          23 s   As above
-``isolation.lru_writes``          4 s          20 s   As above
-``isolation.drrip_writes``        4 s          37 s   As above
-``isolation.pdp_writes``          3 s          31 s   As above
-================================  ===========  =====  ==============================
+========================================  ===========  =====  ==============================
+Test                                      Verilator    Event  Reason, and the test kept in CI
+========================================  ===========  =====  ==============================
+``pdp_loop.lines40``                      250 s        80 s   The longest test. The PDP loop
+                                                              is kept by
+                                                              ``pdp_loop.lines12``
+``pdp_loop.lines24``                      158 s        77 s   As above
+``policy_exact.pdp_full_size``            58 s         58 s   Exact PDP at full size. Kept
+                                                              at 128 KiB by
+                                                              ``policy_exact.pdp``, and the
+                                                              full-size build by
+                                                              ``random_multi.full_size`` and
+                                                              ``regs.full_size``
+``policy_exact.drrip_full_size``          41 s         46 s   As above, for DRRIP
+                                                              (``policy_exact.drrip``)
+``lru_exact.full_size``                   12 s         29 s   As above, for LRU
+                                                              (``lru_exact``)
+``isolation.lru``                         4 s          25 s   A known failure at twice the
+                                                              specified load (see Failing
+                                                              tests). The specified load
+                                                              is kept by the ``_light``
+                                                              variants
+``isolation.drrip``                       4 s          31 s   As above
+``isolation.pdp``                         4 s          24 s   As above
+``isolation.lru_max30``                   4 s          21 s   As above
+``isolation.drrip_max30``                 3 s          27 s   As above
+``isolation.pdp_max30``                   4 s          23 s   As above
+``isolation.lru_writes``                  4 s          20 s   As above
+``isolation.drrip_writes``                4 s          37 s   As above
+``isolation.pdp_writes``                  3 s          31 s   As above
+``repl_scan.srrip_shuffled_full_size``    482 s        43 s   Random working-set order at
+                                                              full size. Kept at 128 KiB by
+                                                              ``repl_scan.srrip_shuffled``
+``repl_scan.drrip_shuffled_full_size``    505 s        43 s   A known failure (see Failing
+                                                              tests). As above, for DRRIP
+                                                              (``repl_scan.drrip_shuffled``)
+``repl_scan.drrip_shuffled_16way``        149 s        27 s   A known failure. A 16-way
+                                                              mask, kept with 8 ways by
+                                                              ``repl_scan.drrip_shuffled``
+``repl_scan.drrip_shuffled_seed9``        75 s         20 s   A known failure. Another
+                                                              order, kept by
+                                                              ``repl_scan.drrip_shuffled``
+``repl_scan.drrip_shuffled_seed6``        73 s         20 s   An order that meets the
+                                                              target. As above
+========================================  ===========  =====  ==============================
 
-Together they took 551 of the 1,344 s of the slice's tests in Verilator
-and 529 of the 2,383 s in the event simulator. Each has a time-out of an
+Together the rows above the scans took 551 of the 1,344 s of the slice's
+tests in Verilator and 529 of the 2,383 s in the event simulator. The scan
+rows were timed later, one test at a time with ``make test-long``'s
+commands on a machine shared with other builds. Each has a time-out of an
 hour in ``make test-long`` (``LONG_TIMEOUT``), where CI gives a test 15
 minutes.
 
@@ -88,7 +119,7 @@ replacement loops and scans, and the resets in traffic) run in Verilator in
 CI, and in the event simulator only in ``make test-long``. Each took 45 s or
 more there in a CI run with eight jobs, 1,760 s of the 2,991 s that the
 slice's event-simulator runs took together. Dropping them keeps CI well
-inside its limit on a two-core machine. The other 56 slice tests and every
+inside its limit on a two-core machine. The other 58 slice tests and every
 home node test run in both simulators in CI.
 
 Mutants
@@ -114,6 +145,17 @@ Weaknesses
   states and missed above it (see the failing tests). The tag pipeline
   serves one lookup a cycle, and a streaming class spends two slots per
   miss.
+* The scan target is met under DRRIP only for some orders of the working
+  set. In set order (``repl_scan.drrip``) the working set hits 87.3 %. In a
+  random order, the same on every pass, it hit 81.93 % to 87.50 % at 128 KiB
+  with 8 ways (mean 85.60 %, 12 of 40 seeds below 85 %), 82.06 % to 87.15 %
+  with 16 ways (7 of 20 below), 78.18 % to 87.47 % at full size with 8 ways
+  (mean 84.41 %, 11 of 20 below) and 78.77 % to 86.82 % with 16 ways (6 of
+  10 below). SRRIP reaches 87.5 % in every order. Each seed was run on its
+  own with the simulator commands of ``make test`` and ``make test-long``.
+  ``make test`` runs one failing order (``repl_scan.drrip_shuffled``), and
+  ``make test-long`` runs the full-size and 16-way cases and two more orders
+  (Verification plan, Working set and scan).
 * The full slice is synthesized and timed (``make synth``: +124.9 ps by the
   layout estimate, -700 ps before repair of wide nets) but not laid out.
   Only the 128 KiB build is laid out, unit by unit, so the wiring between

@@ -310,7 +310,10 @@ pdp_b2b                           Design review row 5: reads of one sampled
                                   by two, PD checked against the scoreboard
 repl_scan.*                       SRRIP and DRRIP, a working set of half the
                                   capacity interleaved with a scan of four
-                                  times it; working-set hits must reach 85 %
+                                  times it; working-set hits must reach 85 %.
+                                  The ``_shuffled`` variants read the working
+                                  set in a random order (see Working set and
+                                  scan)
 isolation.*                       A streaming class at its MSHR maximum (16,
                                   or 30 in ``_max30``) or a full-line write
                                   streamer (``_writes``), unthrottled in
@@ -562,6 +565,78 @@ random traffic with aliased partial tags it runs two fixed cases:
   reused at distances 1 and 3, so from epoch 1 on half the reuses are at 1
   and COVER 8 is met exactly there, giving PD 1.
 
+Working set and scan
+~~~~~~~~~~~~~~~~~~~~
+
+``repl_scan`` gives one class a working set of half its capacity, the same
+number of lines in every set, and reads one working-set line between every
+two lines of a scan of four times the capacity. The scan lines are new and
+go in set order, so the working set is read eight times. Every working-set
+access counts, the loads of the first pass included, so 87.5 % is the most
+any policy can reach.
+
+The plain variants read the working set in set order, in step with the
+scan, with up to 16 reads in flight, and the scoreboard checks every lookup.
+The ``_shuffled`` variants read it in a random order drawn from ``+SEED``,
+the same order on every pass. They run in exact mode with one read in flight
+and memory answering after 20 cycles, so every lookup must match the model,
+and the design's working-set hits must equal the model's. The order and the
+class come from a generator in the test rather than from the simulator's
+random numbers, because the class also seeds the BRRIP draws, and this way a
+seed gives the same run in both simulators. The test prints its hit rate
+and, under DRRIP, how often ``PSEL[c]`` was at 512 or above after a
+working-set access, the range of ``PSEL[c]`` after the first pass, and how
+the working-set misses after the first pass split between leader and
+follower sets.
+
+We ran the test over the seeds below, one run per seed, at 128 KiB seeds 1
+to 20 in Verilator and the rest in the event simulator, at full size mostly
+in the event simulator. Every lookup of every run matched the model, and
+the runs made in both simulators gave the same counts. The set-order rows
+are ``repl_scan.srrip`` and ``repl_scan.drrip``.
+
+=========  ====  ======  =========  =======  =======  =======  ==========
+Build      Ways  Policy  Seeds      Mean     Min      Max      Below 85 %
+=========  ====  ======  =========  =======  =======  =======  ==========
+128 KiB    8     SRRIP   set order  87.5 %                     none
+128 KiB    8     DRRIP   set order  87.3 %                     none
+128 KiB    8     SRRIP   1 to 10    87.50 %  87.50 %  87.50 %  none
+128 KiB    8     DRRIP   1 to 40    85.60 %  81.93 %  87.50 %  12 of 40
+128 KiB    16    SRRIP   1 to 3     87.50 %  87.50 %  87.50 %  none
+128 KiB    16    DRRIP   1 to 20    85.46 %  82.06 %  87.15 %  7 of 20
+Full size  8     SRRIP   1 to 5     87.50 %  87.50 %  87.50 %  none
+Full size  8     DRRIP   1 to 20    84.41 %  78.18 %  87.47 %  11 of 20
+Full size  16    DRRIP   1 to 10    83.67 %  78.77 %  86.82 %  6 of 10
+=========  ====  ======  =========  =======  =======  =======  ==========
+
+The DRRIP runs below 85 % had these seeds:
+
+* 128 KiB, 8 ways: 4, 9, 13 (the lowest), 16, 18, 20, 21, 22, 27, 31, 37
+  and 39
+* 128 KiB, 16 ways: 1, 7, 8, 12, 14 (the lowest), 15 and 19
+* Full size, 8 ways: 1, 2, 5 (the lowest), 7, 8, 9, 10, 12, 13, 15 and 17.
+  Seeds 1, 9 and 12 reach 84.97 % to 84.99 %
+* Full size, 16 ways: 1, 4 (the lowest), 5, 7, 9 and 10
+
+SRRIP reaches 87.5 % in every order. DRRIP misses the target in about a
+third of the orders at 128 KiB and in about half at full size. In the first
+pass every miss is a cold fill, and each set takes exactly as many lines as
+the class has ways, so the two kinds of leader add and subtract the same
+count and ``PSEL[c]`` ends the pass at 512. Within the pass it moves
+either way with the order, and the followers insert partly as SRRIP
+and partly as BRRIP. After the first pass the leader sets hardly miss on the
+working set (15 misses at most in any run), their scan misses cancel, and
+``PSEL[c]`` stayed between 496 and 513 in every run. A follower that lost
+working-set lines early refills them at RRPV 3 whenever the selector is at
+512 or above. Under BRRIP the new line goes into the lowest way at RRPV 3,
+which is the way the next miss of the set evicts, and the scan brings
+several new lines to each set between two reuses, so the line is usually
+gone again before it is read. The order is the same on every pass, so the
+same lines are lost each time. With seed 5 at full size the leader sets miss
+no working-set line after the first pass, ``PSEL[c]`` stays between 511 and
+513, and the followers miss 3,055 working-set reads over the last seven
+passes, about 10.7 % of the working set per pass.
+
 Maintenance partition
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -650,7 +725,8 @@ Plusarg            Meaning
 ``+COVER``         PDP_CFG.COVER
 ``+EPOCH``         PDP_CFG.EPOCH
 ``+LINES``         Lines per set of ``pdp_loop``
-``+MASK``          Way mask of the looping class
+``+MASK``          Way mask of the looping or scanning class
+``+SHUFFLE``       Random working-set order in ``repl_scan`` (1)
 ``+STEADY``        Passes of ``pdp_loop`` after the PD has been learned
 ``+PASSES``        Passes of ``repl_loop``
 ``+CHUNKS``        Chunks of 1024 reads per class in ``pdp_b2b``
