@@ -113,14 +113,18 @@ commands on a machine shared with other builds. Each has a time-out of an
 hour in ``make test-long`` (``LONG_TIMEOUT``), where CI gives a test 15
 minutes.
 
-The slice tests of ``dv/tests/event_long.txt`` (27 tests, among them the
+The slice tests of ``dv/tests/event_long.txt`` (29 tests, among them the
 exact policy tests, the isolation tests at the specified load, the
 replacement loops and scans, and the resets in traffic) run in Verilator in
-CI, and in the event simulator only in ``make test-long``. Each took 45 s or
-more there in a CI run with eight jobs, 1,760 s of the 2,991 s that the
-slice's event-simulator runs took together. Dropping them keeps CI well
-inside its limit on a two-core machine. The other 58 slice tests and every
-home node test run in both simulators in CI.
+CI, and in the event simulator only in ``make test-long``. The first 27
+each took 45 s or more there in a CI run with eight jobs, 1,760 s of the
+2,991 s that the slice's event-simulator runs took together. The two
+random-order scans of the list joined them later. Run one at a time they
+took 16 and 19 s on a quiet machine, where the set-order scans of the same
+file took 14 s, and 65 and 90 s under a load near 33 on eight cores.
+Dropping them keeps CI well inside its limit on a two-core machine. The
+other 56 slice tests and every home node test run in both simulators in
+CI.
 
 Mutants
 -------
