@@ -62,53 +62,71 @@ its test. The times are from
 ``make test-verilator`` and ``make test-event`` with ``JOBS=3`` on a shared
 machine (load near 25 on eight cores), so they are high.
 
-================================  ===========  =====  ==============================
-Test                              Verilator    Event  Reason, and the test kept in CI
-================================  ===========  =====  ==============================
-``pdp_loop.lines40``              250 s        80 s   The longest test. The PDP loop
-                                                      is kept by
-                                                      ``pdp_loop.lines12``
-``pdp_loop.lines24``              158 s        77 s   As above
-``policy_exact.pdp_full_size``    58 s         58 s   Exact PDP at full size. Kept
-                                                      at 128 KiB by
-                                                      ``policy_exact.pdp``, and the
-                                                      full-size build by
-                                                      ``random_multi.full_size`` and
-                                                      ``regs.full_size``
-``policy_exact.drrip_full_size``  41 s         46 s   As above, for DRRIP
-                                                      (``policy_exact.drrip``)
-``lru_exact.full_size``           12 s         29 s   As above, for LRU
-                                                      (``lru_exact``)
-``isolation.lru``                 4 s          25 s   A known failure at twice the
-                                                      specified load (see Failing
-                                                      tests). The specified load
-                                                      is kept by the ``_light``
-                                                      variants
-``isolation.drrip``               4 s          31 s   As above
-``isolation.pdp``                 4 s          24 s   As above
-``isolation.lru_max30``           4 s          21 s   As above
-``isolation.drrip_max30``         3 s          27 s   As above
-``isolation.pdp_max30``           4 s          23 s   As above
-``isolation.lru_writes``          4 s          20 s   As above
-``isolation.drrip_writes``        4 s          37 s   As above
-``isolation.pdp_writes``          3 s          31 s   As above
-================================  ===========  =====  ==============================
+========================================  ===========  =====  ==============================
+Test                                      Verilator    Event  Reason, and the test kept in CI
+========================================  ===========  =====  ==============================
+``pdp_loop.lines40``                      250 s        80 s   The longest test. The PDP loop
+                                                              is kept by
+                                                              ``pdp_loop.lines12``
+``pdp_loop.lines24``                      158 s        77 s   As above
+``policy_exact.pdp_full_size``            58 s         58 s   Exact PDP at full size. Kept
+                                                              at 128 KiB by
+                                                              ``policy_exact.pdp``, and the
+                                                              full-size build by
+                                                              ``random_multi.full_size`` and
+                                                              ``regs.full_size``
+``policy_exact.drrip_full_size``          41 s         46 s   As above, for DRRIP
+                                                              (``policy_exact.drrip``)
+``lru_exact.full_size``                   12 s         29 s   As above, for LRU
+                                                              (``lru_exact``)
+``isolation.lru``                         4 s          25 s   A known failure at twice the
+                                                              specified load (see Failing
+                                                              tests). The specified load
+                                                              is kept by the ``_light``
+                                                              variants
+``isolation.drrip``                       4 s          31 s   As above
+``isolation.pdp``                         4 s          24 s   As above
+``isolation.lru_max30``                   4 s          21 s   As above
+``isolation.drrip_max30``                 3 s          27 s   As above
+``isolation.pdp_max30``                   4 s          23 s   As above
+``isolation.lru_writes``                  4 s          20 s   As above
+``isolation.drrip_writes``                4 s          37 s   As above
+``isolation.pdp_writes``                  3 s          31 s   As above
+``repl_scan.srrip_shuffled_full_size``    482 s        43 s   Random working-set order at
+                                                              full size. Kept at 128 KiB by
+                                                              ``repl_scan.srrip_shuffled``
+``repl_scan.drrip_shuffled_full_size``    505 s        43 s   A known failure (see Failing
+                                                              tests). As above, for DRRIP
+                                                              (``repl_scan.drrip_shuffled``)
+``repl_scan.drrip_shuffled_16way``        149 s        27 s   A known failure. A 16-way
+                                                              mask, kept with 8 ways by
+                                                              ``repl_scan.drrip_shuffled``
+``repl_scan.drrip_shuffled_seed9``        75 s         20 s   A known failure. Another
+                                                              order, kept by
+                                                              ``repl_scan.drrip_shuffled``
+``repl_scan.drrip_shuffled_seed6``        73 s         20 s   An order that meets the
+                                                              target. As above
+========================================  ===========  =====  ==============================
 
-Together they took 551 of the 1,344 s of the slice's tests in Verilator
-and 529 of the 2,383 s in the event simulator. Each has a time-out of an
+Together the rows above the scans took 551 of the 1,344 s of the slice's
+tests in Verilator and 529 of the 2,383 s in the event simulator. The scan
+rows were timed later, one test at a time with ``make test-long``'s
+commands on a machine shared with other builds. Each has a time-out of an
 hour in ``make test-long`` (``LONG_TIMEOUT``), where CI gives a test 15
 minutes.
 
 The slice tests of ``dv/tests/event_long.txt`` (29 tests, among them the
 exact policy tests, the isolation tests at the specified load, the
 replacement loops and scans, and the resets in traffic) run in Verilator in
-CI, and in the event simulator only in ``make test-long``. Each took 45 s or
-more there in a CI run with eight jobs, 1,760 s of the 2,991 s that the
-slice's event-simulator runs took together. Dropping them keeps CI well
-inside its limit on a two-core machine. The other 57 slice tests and every
-home node test run in both simulators in CI. The two random-order
-scans joined the list without such a measurement, beside the set-order
-scans.
+CI, and in the event simulator only in ``make test-long``. The first 27
+each took 45 s or more there in a CI run with eight jobs, 1,760 s of the
+2,991 s that the slice's event-simulator runs took together. The two
+random-order scans of the list joined them later. Run one at a time they
+took 16 and 19 s on a quiet machine, where the set-order scans of the same
+file took 14 s, and 65 and 90 s under a load near 33 on eight cores.
+Dropping them keeps CI well inside its limit on a two-core machine. The
+other 57 slice tests and every home node test run in both simulators in
+CI.
 
 Mutants
 -------
