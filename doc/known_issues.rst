@@ -161,7 +161,14 @@ Weaknesses
   own with the simulator commands of ``make test`` and ``make test-long``.
   ``make test`` runs one failing order (``repl_scan.drrip_shuffled``), and
   ``make test-long`` runs the full-size and 16-way cases and two more orders
-  (Verification plan, Working set and scan).
+  (Verification plan, Working set and scan). The selector resets to 512,
+  its threshold, and both kinds of leader set take the same misses in the
+  first pass, so the order decides which side of 512 it ends on. In a
+  copy of the reference model (not committed, not run on the RTL) a reset
+  value of 256 met 85 % in every order tried at both sizes, with the loop
+  figure unchanged. The requirements leave the reset value open, but the
+  specification states 512, so the change waits for a release that changes
+  the learning unit, its specification and its layout together.
 * The full slice is synthesized and timed (``make synth``: +124.9 ps by the
   layout estimate, -700 ps before repair of wide nets) but not laid out.
   Only the 128 KiB build is laid out, unit by unit, so the wiring between
