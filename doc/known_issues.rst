@@ -238,7 +238,7 @@ Weaknesses:
   The testbench of the home node in front of the slice is compiled the
   same way.
 * The unit testbenches of ``dv/hn/unit`` run with ``make unit``, outside CI.
-* ``hn_reset_mid`` checks the ready outputs from a cycle count read right
+* The test ``hn_reset_mid`` checks the ready outputs from a cycle count read
   after a falling clock edge, which can lag the clock loop by one cycle. At
   ``SET_W`` 2 its window then ends before the sweep does, and it did not
   catch ready outputs raised during the sweep. ``hn_init_ready`` checks
