@@ -169,6 +169,12 @@ Weaknesses
   figure unchanged. The requirements leave the reset value open, but the
   specification states 512, so the change waits for a release that changes
   the learning unit, its specification and its layout together.
+* CI is close to its limit on a two-core machine. ``bash .ci/run`` limited
+  to two cores, beside another run on the other six, took 72 minutes up to
+  the end of coverage, and the proofs and mutants add about 35 minutes by
+  the time they took with six jobs. The coverage step runs the Verilator
+  test lists of both blocks a second time, with coverage on, which is the
+  first place to save time.
 * The full slice is synthesized and timed (``make synth``: +124.9 ps by the
   layout estimate, -700 ps before repair of wide nets) but not laid out.
   Only the 128 KiB build is laid out, unit by unit, so the wiring between

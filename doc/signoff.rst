@@ -170,15 +170,17 @@ It measured 1858 of 1891 lines (98.3 %), 687 of 688 branches and all 49
 cover points, and the totals stayed the same when the data of the two
 full-size tests was left out, as the target now does. The one line fewer
 than in the table is in ``atc_learn.v`` (56 of 88) and was reached only by
-a test that moved. We have not traced which.
+a test that moved. We have not traced which. The ``bash .ci/run`` at commit
+c02df3c (six cores) measured the same: 1858 of 1891 lines, 687 of 688
+branches and 49 of 49 cover points over 84 tests, of which
+``repl_scan.drrip_shuffled`` failed as listed.
 
 Home node results
 ~~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage`` in the final ``bash .ci/run`` of this change
-(a clean clone with an empty HOME, eight cores, commit abe6b77), over the
-46 tests of the ``SET_W`` 2 build. The two full-size tests of the list are
-skipped. The
+Measured by ``make coverage`` in ``bash .ci/run`` (a clean clone with an
+empty HOME, six cores, commit c02df3c), over the 50 tests of the ``SET_W`` 2
+build. The three full-size tests of the list are skipped. The
 slice's figures are those of the table above, with all 49 of its points
 hit.
 
@@ -192,14 +194,14 @@ atc_hn_tracker.v            135/135          24/24
 atc_hn_decide.v             89/89            14/14
 atc_hn_pipe.v               191/191          40/40
 atc_hn_bib.v                39/39            20/20
-atc_hn_snoop.v              45/45            42/42
-atc_hn_memif.v              52/52            77/78
+atc_hn_snoop.v              42/42            40/40
+atc_hn_memif.v              49/49            81/82
 atc_hn_cmp.v                15/15            16/16
-atc_hn_dbuf.v               22/22            10/10
+atc_hn_dbuf.v               19/19            8/8
 atc_hn_regs_counters.v      20/20            8/8
 atc_hn_regs.v               82/82            22/22
 atc_hn.v                    no               code
-Total                       741/741 100.0%   305/306 99.7%
+Total                       732/732 100.0%   305/306 99.7%
 ==========================  ===============  ===============
 
 The one branch no test takes is the memory manager's AW pointer wrap after
@@ -733,9 +735,11 @@ lockstep mismatches.
 Results
 ~~~~~~~
 
-Measured with ``make pnr LAYOUT_THREADS=3`` on the RTL of commit 6a36c52,
-the release RTL (the slice unit by unit, 10 um halo, deep arrays tiled from
-64-row register files), on a shared machine. Slack is in ps, areas in um2. Cells are the
+Measured with ``make pnr LAYOUT_THREADS=3`` at commit c5dd64a (the slice
+unit by unit, 10 um halo, deep arrays tiled from 64-row register files), on
+a shared machine. The slice's RTL, constraints and layout settings are the
+same at the commit this document describes, where ``make pnr`` found the
+layouts and proofs up to date and ran the gate-level test again. Slack is in ps, areas in um2. Cells are the
 standard cells after layout, without fill and tap cells.
 
 ============  =======  ========  ======  =======  =======  =====  ======  ====  ======  ====  ======
@@ -795,7 +799,7 @@ index in range. The equivalence checker then finds no x in either reference,
 and both routed units were proved again without the allowance for x
 (``tools/logs/equiv.txt``).
 
-The gate-level run passed (``make gls``, on the RTL of commit 6a36c52):
+The gate-level run passed (``make gls``):
 ``smoke`` passed on the synthesized 128 KiB slice, the control outputs were unknown for the first 2
 cycles of reset and known on every one of the 1,193 cycles after it, and the
 netlist's outputs matched the RTL copy wherever the RTL knew them.
@@ -803,13 +807,11 @@ netlist's outputs matched the RTL copy wherever the RTL knew them.
 =======================================  ==============================
 Run                                      Time
 =======================================  ==============================
-Synthesis of the units                   5.4 minutes of CPU in all (ten)
-Layout of the units                      23 minutes in all (ten)
-Equivalence of the routed units          4 minutes in all (eight)
-Synthesis of the slice for ``make gls``  4.3 minutes of CPU
-Gate-level ``smoke``                     25 seconds
-``make pnr`` from a clean build          41 minutes (eleven units, three
-                                         threads, release RTL)
-Whole slice up to global route           28 minutes
+``make pnr`` from a clean build          50 minutes (eleven units, three
+                                         threads, with other builds on
+                                         the machine)
+Equivalence of the routed units          6 minutes in all (eleven)
+Whole slice up to global route           28 minutes (an earlier run)
 Whole slice, detailed route              6 minutes, then it stopped
+                                         (an earlier run)
 =======================================  ==============================

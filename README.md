@@ -62,8 +62,10 @@ as well; its layout, equivalence checks and proofs are not done yet (see
 | Quiesce, policy change with state reset, maintenance commands | built |
 
 The known issues are listed in `doc/known_issues.rst`. None of them is a
-data corruption or a hang: they are performance beyond the specified load,
-proofs that are bounded rather than unbounded, and runs kept outside CI.
+data corruption or a hang. They are performance beyond the specified load,
+the scan target under DRRIP, which is missed for some orders of the working
+set, proofs that are bounded rather than unbounded, and runs kept outside
+CI.
 
 ## Using it
 
@@ -143,10 +145,10 @@ are in `sw/atc_hn_regs.h`.
 | Allocations a cycle with the filter full, holders answering 10 cycles after the snoop | at least 0.5 | 1.00 | `make test` (`hn_perf_alloc`) |
 | Isolation: p99 of a protected class's ReadShared, s_req to m_cmp, beside a ReadUnique streamer that back-invalidates on every request | at most 36 cycles, as many completions as alone | 28 cycles with and without the streamer, 5,073 completions in both runs | `make test` (`hn_isolation`) |
 | Wait of a request parked on a full BIB or a busy set while another class streams allocations | served at the first free or retire after it holds the reservation | served at the first BIB free, the first retire in its set, or the first free of its own class at its quota, 8 to 10 cycles after it | `make test` (`hn_bounded_wait.*`) |
-| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +57.6 ps (tracker retire to the intake's quota reserve sum; next, slice room bits to the data buffer at +60.6 ps) | `make synth-hn` |
-| Worst setup slack before buffering, same run | | -484.9 ps (slice room bits through the write slot pick to the data buffer read) | `make synth-hn` |
-| Cells and area, full size | | 388,810 cells (75,061 registers, 304 register file macros), 126,400 um2 (69,714 um2 of it macros) | `make synth-hn` |
-| Home node RTL line and branch coverage over its test list (`SET_W` 2) | at least 90%, every cover point | 100.0% lines, 99.7% branches (741 of 741, 305 of 306), every cover point | `make coverage` |
+| Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +51.5 ps (filter RAM read to the S3 hit flags; next, the same read to another hit flag at +76.4 ps) | `make synth-hn` |
+| Worst setup slack before buffering, same run | | -369.1 ps (slice write room bits through the write slot pick to the AW address register) | `make synth-hn` |
+| Cells and area, full size | | 378,702 cells (75,063 registers, 304 register file macros), 126,155 um2 (69,714 um2 of it macros) | `make synth-hn` |
+| Home node RTL line and branch coverage over its test list (`SET_W` 2) | at least 90%, every cover point | 100.0% lines, 99.7% branches (732 of 732, 305 of 306), every cover point | `make coverage` |
 
 The test figures were measured on the two-bit filter build (`SET_W` 2), in
 Verilator and in the event simulator. As for the slice, the slack to quote
@@ -154,7 +156,7 @@ is the synthesis estimate, which adds the buffers, wires and clock tree that
 layout will bring. The figure before buffering is far worse because wide
 nets such as the room bits' fan-out carry no buffers yet. The home node is
 synthesized against `syn/atc_hn.sdc`, which budgets its ports like the
-slice's, at the RTL of commit e5da700. The Murphi models of the home node
+slice's, at commit 4e7eb3b, whose home node RTL is the one released here. The Murphi models of the home node
 (`make model`) pass, the pipeline model with the reservation; what each
 leaves out is in `doc/models.rst`.
 
@@ -184,11 +186,12 @@ The register maps for software are `sw/atc_slc_regs.h` and
 | R channel busy, all-hit reads from four classes, 20,000 cycles | at least 95% | 100.00% | `make test` (`perf_throughput`) |
 | DRRIP loop over 1.5 times a class's capacity, hits from pass 4 | at least 40% | 43.7% | `make test` (`repl_loop`) |
 | The same loop under PDP, hits from pass 4 | none | 66.7% | `make test` (`repl_loop.pdp`) |
-| Working set with a 4x scan, working-set hits, SRRIP / DRRIP | at least 85% | 87.5% / 87.3% | `make test` (`repl_scan.*`) |
+| Working set with a 4x scan, working set visited in set order, working-set hits, SRRIP / DRRIP | at least 85% | 87.5% / 87.3% | `make test` (`repl_scan.*`) |
+| The same with the working set in a random order, fixed for every pass, DRRIP, 8-way mask, 128 KiB / full size | at least 85% | missed for some orders (listed): 81.9% to 87.5% over 40 orders, 12 below 85% / 78.2% to 87.5% over 20 orders, 11 below 85%; SRRIP 87.5% in every order | `make test` (`repl_scan.drrip_shuffled`, seed 4, 83.5%) and `make test-long`; the other orders are the same tests run with other seeds |
 | Isolation at the specified protected load (a read every 3 cycles, through the room bits), p99 from ARVALID to R, LRU / DRRIP / PDP | at most 16 cycles, equal hit counts | 11 cycles behind a read streamer at MSHR maximum 16 or 30, 9 behind a full-line write streamer, equal hit counts | `make test` (`isolation.*_light`) |
 | Isolation at twice that load (a read every 1.5 cycles) | beyond the specified load | reads wait up to 1,056 cycles for their room bit, p99 126 cycles behind the write streamer (listed) | `make test-long` (`isolation.*`) |
 | Slice RTL line and branch coverage over its test list | at least 90% | 98.3% lines, 99.9% branches, 49 of 49 cover points | `make coverage` |
-| Mutants (deliberate one-line faults, run on copies) | killed or proved equivalent, at most two waived | slice: 48 killed, 1 proved equivalent, 1 waived, of 50; home node: 20 killed of 20 | `make mutants` |
+| Mutants (deliberate one-line faults, run on copies) | killed or proved equivalent, at most two waived | slice: 48 killed, 1 proved equivalent, 1 waived, of 50; home node: 24 killed, 1 proved equivalent, 1 waived, of 26 (4 rows gone with their lines) | `make mutants` |
 | Formal proofs | pass | front-end order and holding buffer, write-back buffer order (unbounded and depth 9), R, B and class round-robin bounds, sweep handshake, port answers once and in per-ID order (bounded, depth 10 reads and 11 writes, narrowed sizes), a line in at most one way and one MSHR and no reserved victim (bounded, depth 14, and depth 10 with four ways) | `make formal` |
 | Setup slack at 2.78 ns, full size, ASAP7 slow corner, synthesis estimate | 0 ps or more | +124.9 ps (MSHR quota reserve to `alloc_ok`; next, read tracker quota counts to their reserve sum at +136.5 ps) | `make synth` |
 | Cells and area, full size | | 435,681 cells, 512,859 um2 | `make synth` |
@@ -200,15 +203,20 @@ The register maps for software are `sw/atc_slc_regs.h` and
 
 `make synth`, `make synth-hn`, `make pnr`, `make unit`, `make test-long` and the Murphi
 models run outside CI.
-The last `bash .ci/run` in a clean clone with an empty HOME, with the home
-node's quota, reservation, register, error and reset tests, the home node
-in front of the slice and the home node's coverage, passed in 38 minutes on
-eight cores at commit abe6b77 (only documents changed after it). A run
-limited to two cores (`taskset -c 6,7`) of the content before those tests
-(commit 9fbbe80), on a machine loaded by other builds, took 75 minutes up
-to the proofs, where two proof tasks ran past their 240-second wall-clock
-limit and failed. That limit is now 900 seconds. A two-core run of the
-current content has not been made. The synthesis
+The last `bash .ci/run` in a clean clone with an empty HOME passed in 55
+minutes on six cores (`taskset -c 2-7`) at commit c02df3c, with the RTL and tests
+that land here; only documents and tool log excerpts changed after it. A
+run of the same script limited to two cores (`taskset -c 0,1`), on commit
+69ed4de (the same RTL, without the two random-order scan tests) and beside
+that six-core run, finished lint, tests, elaboration and coverage in 72
+minutes. The proofs and mutants, which took 4 and 9.5 minutes with six jobs,
+need about 35 more there, so a two-core CI run takes close to 110 of its 120
+minutes. The slice's layout, equivalence and gate-level figures are those
+of `make pnr` at commit c5dd64a, whose slice RTL, constraints and layout
+settings are the ones that land; `make pnr` at c02df3c found them up to
+date and passed the gate-level run again. `make synth` ran at c5dd64a and
+`make synth-hn` at 4e7eb3b, whose home node RTL is the one that lands. The
+command lines and results of each run are in `tools/logs`. The synthesis
 slack is the tool's estimate including the buffers, wires and clock tree that
 layout will add; before that repair the worst slack is -700 ps, because
 wide nets carry no buffers yet. The 128 KiB build is laid out unit by unit
