@@ -170,9 +170,9 @@ Weaknesses
   specification states 512, so the change waits for a release that changes
   the learning unit, its specification and its layout together.
 * CI is close to its limit on a two-core machine. ``bash .ci/run`` limited
-  to two cores, beside another run on the other six, took 72 minutes up to
-  the end of coverage, and the proofs and mutants add about 35 minutes by
-  the time they took with six jobs. The coverage step runs the Verilator
+  to two cores, beside another run on the other six, passed in 89 minutes
+  without the two random-order scan tests, which add a few minutes. The
+  coverage step runs the Verilator
   test lists of both blocks a second time, with coverage on, which is the
   first place to save time.
 * The full slice is synthesized and timed (``make synth``: +124.9 ps by the

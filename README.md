@@ -208,10 +208,10 @@ minutes on six cores (`taskset -c 2-7`) at commit c02df3c, with the RTL and test
 that land here; only documents and tool log excerpts changed after it. A
 run of the same script limited to two cores (`taskset -c 0,1`), on commit
 69ed4de (the same RTL, without the two random-order scan tests) and beside
-that six-core run, finished lint, tests, elaboration and coverage in 72
-minutes. The proofs and mutants, which took 4 and 9.5 minutes with six jobs,
-need about 35 more there, so a two-core CI run takes close to 110 of its 120
-minutes. The slice's layout, equivalence and gate-level figures are those
+that six-core run, passed in 89 minutes (72 up to the end of coverage,
+then 6 for the proofs and 14 for the mutants). The two scan tests add a few
+minutes of Verilator runs to that, so a two-core CI run is near 95 of its
+120 minutes. The slice's layout, equivalence and gate-level figures are those
 of `make pnr` at commit c5dd64a, whose slice RTL, constraints and layout
 settings are the ones that land; `make pnr` at c02df3c found them up to
 date and passed the gate-level run again. `make synth` ran at c5dd64a and
