@@ -205,7 +205,8 @@ The register maps for software are `sw/atc_slc_regs.h` and
 models run outside CI.
 The last `bash .ci/run` in a clean clone with an empty HOME passed in 55
 minutes on six cores (`taskset -c 2-7`) at commit c02df3c, with the RTL and tests
-that land here; only documents and tool log excerpts changed after it. A
+that land here; only documents, tool log excerpts and a comment in a test
+list changed after it. A
 run of the same script limited to two cores (`taskset -c 0,1`), on commit
 69ed4de (the same RTL, without the two random-order scan tests) and beside
 that six-core run, passed in 89 minutes (72 up to the end of coverage,
