@@ -425,6 +425,22 @@ package atc_hn_tb_cex_tests_pkg;
       end
     endfunction
 
+    // Poll STATUS from the release of a reset until READY is read set, and
+    // check the sweep's bound. last_not_ready is the setup cycle of the last
+    // read that found READY clear, -1 if none did.
+    task poll_ready(longint released, string what, output longint last_not_ready);
+      bit [31:0] status;
+      last_not_ready = -1;
+      do begin
+        env.reg_read(REG_STATUS, status);
+        if (!status[STATUS_READY]) last_not_ready = env.cycle - 2;
+        if (env.cycle - released > (1 << env.set_w) + 200) $fatal(1, "watchdog: STATUS.READY never set");
+      end while (!status[STATUS_READY]);
+      if (env.cycle - released > (1 << env.set_w) + 16 + 4)
+        env.error($sformatf("%sSTATUS.READY set %0d cycles after reset, bound %0d", what, env.cycle - released,
+                            (1 << env.set_w) + 16));
+    endtask
+
     task test_reset_mid();
       bit [47:0] pool[$];
       atc_hn_request first;
@@ -432,8 +448,7 @@ package atc_hn_tb_cex_tests_pkg;
       longint opened = -1;
       longint room_cycle = -1;
       longint ready_cycle = -1;
-      longint last_not_ready = -1;
-      bit [31:0] status;
+      longint last_not_ready;
       int ops = plusarg("OPS", 60);
       start(0);
       random_setup(plusarg("LINES", 96), 16, 6, 100000);
@@ -474,14 +489,7 @@ package atc_hn_tb_cex_tests_pkg;
             end
           end
         join_none
-        do begin
-          env.reg_read(REG_STATUS, status);
-          if (!status[STATUS_READY]) last_not_ready = env.cycle - 2;
-          if (env.cycle - released > (1 << env.set_w) + 200) $fatal(1, "watchdog: STATUS.READY never set");
-        end while (!status[STATUS_READY]);
-        if (env.cycle - released > (1 << env.set_w) + 16 + 4)
-          env.error($sformatf("STATUS.READY set %0d cycles after reset, bound %0d", env.cycle - released,
-                              (1 << env.set_w) + 16));
+        poll_ready(released, "", last_not_ready);
         env.last_progress = env.cycle;
         wait_done(first);
         if (opened >= 0 && opened <= last_not_ready)
@@ -495,7 +503,6 @@ package atc_hn_tb_cex_tests_pkg;
         opened = -1;
         room_cycle = -1;
         ready_cycle = -1;
-        last_not_ready = -1;
 
         // Traffic again on the same lines, which now read as the slice's reset contents
         traffic(pool, round == 0 ? 100000 : ops);

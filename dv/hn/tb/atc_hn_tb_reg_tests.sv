@@ -833,8 +833,7 @@ package atc_hn_tb_reg_tests_pkg;
         longint released;
         longint opened = -1;
         longint ready_cycle = -1;
-        longint last_not_ready = -1;
-        bit [31:0] status;
+        longint last_not_ready;
         int low = lengths[round];
 
         env.wait_cycles($urandom_range(500, 200));
@@ -870,14 +869,7 @@ package atc_hn_tb_reg_tests_pkg;
             if (env.vif.s_req_ready) ready_cycle = env.cycle;
           end
         join_none
-        do begin
-          env.reg_read(REG_STATUS, status);
-          if (!status[STATUS_READY]) last_not_ready = env.cycle - 2;
-          if (env.cycle - released > (1 << env.set_w) + 200) $fatal(1, "watchdog: STATUS.READY never set");
-        end while (!status[STATUS_READY]);
-        if (env.cycle - released > (1 << env.set_w) + 16 + 4)
-          env.error($sformatf("round %0d: STATUS.READY set %0d cycles after a %0d-cycle reset, bound %0d", round,
-                              env.cycle - released, low, (1 << env.set_w) + 16));
+        poll_ready(released, $sformatf("round %0d, %0d-cycle reset: ", round, low), last_not_ready);
         env.last_progress = env.cycle;
         wait_done(first);
         if (opened >= 0 && opened <= last_not_ready)
