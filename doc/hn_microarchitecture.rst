@@ -645,8 +645,9 @@ turns.
 A chosen request sits in the output register, and it is presented in the
 next cycle only if its class's room bit is still high then. Otherwise it
 goes back to waiting and the output is free again in that cycle, so a class
-whose room falls never holds up another. Once presented, a request stays on
-the port until its handshake whatever the room bit does. This puts a
+whose room falls never holds the port. The port is idle in that cycle, and
+the access chosen in it is presented in the next. Once presented, a request
+stays on the port until its handshake whatever the room bit does. This puts a
 multiplexer on the registered class and one gate between the room inputs and
 ARVALID and AWVALID.
 
