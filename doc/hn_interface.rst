@@ -602,21 +602,22 @@ channel, where it leaves in its turn. The rest follows these rules.
   write.
 * Retire. A transaction retires when all its snoop responses, the R or B of
   every slice access it made, its completion's handshake on ``m_cmp`` and its
-  CompAck (if one is expected) are in. Each of these counts from the cycle
-  after its handshake, and the CompAck from the second cycle after it, and
-  the transaction retires in the first cycle in which all have counted.
-  Only a CompAck or the B of a slice write can come after the completion.
-  So a transaction whose CompAck is the last retires two cycles after its
-  handshake; one whose slice write's B is the last retires in the cycle
-  after the B's handshake (a ReadShared whose owner returned dirty data,
-  whose CompData S does not wait for the write, so its CompAck can come
-  first); and one that expects no CompAck retires in the cycle after its
-  completion's handshake. At most one transaction retires a cycle, so a
-  retire can wait behind others. Its tracker entry, and so its home ID and
-  snoop ID, can be taken by a new request from the next cycle on, which is
-  also the first cycle in which the entry counts in ``s_req_room``. Only then is the next
-  request of its line looked up, so a later transaction never overtakes a
-  write to the slice or a line still on its way to a node.
+  CompAck (if one is expected) are in. An R, a B or the completion counts
+  from the cycle after its handshake, the CompAck from the second cycle
+  after it and the last snoop response from the third. The transaction
+  retires in the first cycle in which all have counted. Only a CompAck, or
+  the B of the write of a ReadShared whose owner returned dirty data, can
+  come after the completion, because that CompData S does not wait for the
+  write. So a transaction whose CompAck is the last retires two cycles after
+  the CompAck's handshake, a ReadShared whose B is the last retires in the
+  cycle after the B's handshake, and one that expects no CompAck retires in
+  the cycle after its completion's handshake. At most one transaction
+  retires a cycle, so a retire can wait behind others. Its tracker entry,
+  and so its home ID and snoop ID, can be taken by a new request from the
+  next cycle on, which is also the first cycle in which the entry counts in
+  ``s_req_room``. Only then is the next request of its line looked up, so a
+  later transaction never overtakes a write to the slice or a line still on
+  its way to a node.
 
 Every transaction makes at most one slice access and sends at most one
 snoop. Because a line has at most one active transaction, and a line in the
@@ -837,21 +838,21 @@ A read of class ``c`` is presented (ARVALID raised) only in a cycle in which
 ``m_axi_arroom[c]`` is high, and then stays presented until its handshake as
 AXI requires, even if the room bit falls. Writes follow ``m_axi_awroom`` the
 same way, and W beats are not gated. A class without room never holds the
-port. An access is chosen by the room bits of one cycle and presented in
-the next only if its bit is still high. If the bit has fallen, that access
-leaves the port idle for the cycle and waits to be chosen again, and the
-next access is chosen in that cycle and presented in the one after. For
-example, reads of classes ``c`` and ``d`` wait with both bits low, and both
-rise in cycle t. If the read of ``c`` is chosen in t and bit ``c`` falls
-in t+1 while bit ``d`` stays high, ARVALID is low in t+1 and the read of
-``d`` is presented in t+2.
-A class is therefore served only when its bit stays high for two cycles in
-a row. The slice's bits fall when the slice takes a request or its quotas
-are written, and they are low while a request waits in its holding buffer
-and while its ARREADY or AWREADY is held low by reset, the init sweep, a
-state reset or ``CTRL.QUIESCE`` (Interface specification, Acceptance and
-class room). With the room bits tied high the port is a plain AXI4
-manager.
+port. An access is chosen by the room bits of one cycle and presented in the
+next only if its bit is still high, also when it is chosen in the cycle it
+is made. If the bit has fallen, that access leaves the port idle for the
+cycle and can be chosen again from the next cycle on. Another access can be
+chosen in the idle cycle and is then presented in the one after under the
+same rule. For example, reads of classes ``c`` and ``d`` wait with both bits
+low, and both rise in cycle t. If the read of ``c`` is chosen in t and bit
+``c`` falls in t+1 while bit ``d`` stays high, ARVALID is low in t+1 and the
+read of ``d`` is presented in t+2. A class is therefore served only when its
+bit stays high for two cycles in a row. The slice's bits fall when the slice
+takes a request or its quotas are written, and they are low while a request
+waits in its holding buffer and while its ARREADY or AWREADY is held low by
+reset, the init sweep, a state reset or ``CTRL.QUIESCE`` (Interface
+specification, Acceptance and class room). With the room bits tied high the
+port is a plain AXI4 manager.
 
 Errors
 ------
