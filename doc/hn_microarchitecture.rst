@@ -320,11 +320,12 @@ Round-robin channels
 
 Four requests leave the entries through round-robin channels of their own:
 AR, AW, completion and retire. Each picks the lowest requesting entry at or
-above its pointer, else the lowest of all, and moves the pointer past the
-entry it served. A grant offered and not taken is held on the same entry
-until it is taken, so the fields on ``ar_*``, ``aw_*`` and ``cmp_*`` stay
-stable as a handshake requires. The retire channel is always taken, so at
-most one entry retires a cycle and a ready entry waits less than one round.
+above its pointer, else the lowest requesting entry, and in the cycle its
+grant is taken it moves the pointer to the entry just above the one taken. A
+grant offered and not taken is held on the same entry until it is taken, so
+the fields on ``ar_*``, ``aw_*`` and ``cmp_*`` stay stable as a handshake
+requires. The retire channel is always taken, so at most one entry retires a
+cycle and a ready entry waits less than one round.
 
 Issue arbiter
 ~~~~~~~~~~~~~
@@ -637,19 +638,22 @@ slots only) and a write waiting or out (all 80 slots). From the end of the
 init sweep requests are always taken, because a slot has at most one read and
 one write, and ``m_axi_rready`` and ``m_axi_bready`` are high. Each cycle one
 AR and one AW are chosen round-robin among the waiting slots whose class has
-its room bit set (``m_axi_arroom``, ``m_axi_awroom``). A request that finds
-nothing waiting and its output free goes out in the next cycle. When a
-tracker write and a BIB write both arrive that way in one cycle, they take
-turns.
+its room bit set (``m_axi_arroom``, ``m_axi_awroom``). Each picks the lowest
+such slot at or above its pointer, else the lowest such slot, and moves the
+pointer to the slot just above the one it picked, even if that request is
+put back later. A request that arrives while no waiting slot has its room
+bit set, with its own bit set and its output free, is chosen at once and
+goes out in the next cycle. It leaves the pointer alone. When a tracker
+write and a BIB write both arrive that way in one cycle, they take turns.
 
-A chosen request sits in the output register, and it is presented in the
-next cycle only if its class's room bit is still high then. Otherwise it
-goes back to waiting and the output is free again in that cycle, so a class
-whose room falls never holds the port. The port is idle in that cycle, and
-the access chosen in it is presented in the next. Once presented, a request
-stays on the port until its handshake whatever the room bit does. This puts a
-multiplexer on the registered class and one gate between the room inputs and
-ARVALID and AWVALID.
+A chosen request sits in the output register, and it is presented in the next
+cycle only if its class's room bit is still high then. Otherwise it waits
+again from the next cycle on and the output is free again in that cycle, so a
+class whose room falls never holds the port. The port is idle in that cycle,
+and a request chosen in it is presented in the next on the same condition.
+Once presented, a request stays on the port until its handshake whatever the
+room bit does. This puts a multiplexer on the registered class and one gate
+between the room inputs and ARVALID and AWVALID.
 
 Every access is one 64-byte beat (length 0, size 6, INCR, cache 0b0011) with
 the class on the user bits and ``{0, slot}`` as ID. W follows AW order
