@@ -422,10 +422,12 @@ words. A read of a line with an uncorrectable word is answered SLVERR.
 
 A fill answered SLVERR or DECERR by memory is not installed: every read
 waiting for it gets SLVERR and every write merged into it gets SLVERR, and
-``IRQ_STATUS.FILL_ERR`` is set. A write-back of a whole line answered with an
-error sets ``IRQ_STATUS.WB_ERR``. A bypassed write that memory answers with an
-error only passes that response on in its B. It sets no ``WB_ERR``, lists no
-line and is not kept in ``ERR_ADDR``.
+``IRQ_STATUS.FILL_ERR`` is set. A fill of a poisoned line (see below) fails
+in the same way, but it sets ``FILL_ERR`` and is kept in ``ERR_ADDR`` only if
+memory has answered it with an error as well. A write-back of a whole line
+answered with an error sets ``IRQ_STATUS.WB_ERR``. A bypassed write that
+memory answers with an error only passes that response on in its B. It sets
+no ``WB_ERR``, lists no line and is not kept in ``ERR_ADDR``.
 
 While its VALID is 0, ``ERR_ADDR`` keeps the line of the first uncorrectable
 data-array read, fill answered with an error, or whole-line write-back
@@ -435,17 +437,16 @@ kept first, then the fill.
 A dirty victim with an uncorrectable word is still written back (its read
 counts in ``ECC_UNCORR``), and memory then stores the bad word under good
 check bits. Its line is put into the poison table so that the bad data never
-comes back as OKAY. The line of a write-back that memory answers with an error
-goes into the table too, because memory now holds stale data. The table holds
-8 lines. A listed line is normally not in the cache, since it was just
-evicted, so its next read or partial write misses and its fill is treated
-like a failed fill. A maintenance clean (without invalidate) of such a line
-leaves it valid in the cache, where its reads keep getting SLVERR from the
-uncorrectable word until a full-line write replaces it.
-The line is not installed, every read waiting for it gets SLVERR and every
-write merged into it gets SLVERR. The rule holds from the eviction on. Until
+comes back as OKAY. The line of a write-back that memory answers with an
+error goes into the table too, because memory now holds stale data. The table
+holds 8 lines. A listed line is normally not in the cache, since it was just
+evicted, so its next read or partial write misses, and its fill fails as
+described above for a poisoned line. This holds from the eviction on. Until
 the write-back's B the line sits in the write-back buffer, and a miss that
-copies it from there is treated like a failed fill as well.
+copies it from there fails in the same way. A maintenance clean (without
+invalidate) of such a line leaves it valid in the cache, where its reads keep
+getting SLVERR from the uncorrectable word until a full-line write replaces
+it.
 
 For example, a dirty line A is evicted while one of its words is
 uncorrectable. The eviction completes normally, the write-back goes out, and

@@ -427,8 +427,8 @@ allocation order in a queue of their own and offers the oldest on
 by the data unit (D4 of the operation that took the entry) and returns the
 whole line one cycle later on ``wbcp_valid``/``wbcp_mshr``/``wbcp_data``.
 The MSHR merges it like both fill beats with OKAY, under its write bytes.
-A line that is in the poison table when the copy arrives fails like a
-failed fill, because the data unit reports a poisoned victim only in D4,
+A line that is in the poison table when the copy arrives marks the MSHR
+poisoned then, because the data unit reports a poisoned victim only in D4,
 after an MSHR allocated right behind the eviction has passed S3.
 
 The buffer RAM has one read port for the W beats and the copies. When both
