@@ -9,6 +9,14 @@ package atc_hn_tb_port_tests_pkg;
   import atc_hn_tb_quota_tests_pkg::*;
 
   class atc_hn_port_tests extends atc_hn_quota_tests;
+    // Room bits of the channel under test in the cycle before, and the
+    // outcomes of the port idle rounds, reads then writes
+    bit [15:0] room_before;
+    int unsigned next_count[2];
+    int unsigned idle_count[2];
+    int unsigned pulse_count[2];
+    int worst_wait[2];
+
     function new(atc_hn_env env);
       super.new(env);
     endfunction
@@ -18,12 +26,171 @@ package atc_hn_tb_port_tests_pkg;
         "hn_room_drop": test_room_drop();
         "hn_init_ready": test_init_ready(4);
         "hn_init_ready.full_size": test_init_ready(2);
+        "hn_port_idle": test_port_idle();
         default: begin
           super.run(name);
           return;
         end
       endcase
       env.finish();
+    endtask
+
+    // Drive one channel's room bits for the coming cycle and look at the
+    // port in it. With ARREADY and AWREADY high every valid cycle is a new
+    // presentation, whose bit must be high in this cycle and the one before.
+    task port_cycle(bit write, bit [15:0] room, output bit valid, output int cls,
+                    output bit [47:0] addr);
+      string channel = write ? "AW" : "AR";
+      @(negedge env.vif.clk);
+      if (write) env.vif.m_axi_awroom = room;
+      else env.vif.m_axi_arroom = room;
+      #2;
+      valid = write ? env.vif.m_axi_awvalid : env.vif.m_axi_arvalid;
+      cls = write ? env.vif.m_axi_awuser : env.vif.m_axi_aruser;
+      addr = write ? env.vif.m_axi_awaddr : env.vif.m_axi_araddr;
+      if (!(write ? env.vif.m_axi_awready : env.vif.m_axi_arready))
+        env.error($sformatf("%sREADY low, the test needs it high", channel));
+      if (valid && !(room[cls] && room_before[cls]))
+        env.error($sformatf("%s of class %0d for %h presented with its room bit %0b, and %0b in the cycle before",
+                            channel, cls, addr, room[cls], room_before[cls]));
+      room_before = room;
+    endtask
+
+    task hold_room(bit write, bit [15:0] room, int cycles);
+      bit valid;
+      int cls;
+      bit [47:0] addr;
+      repeat (cycles) port_cycle(write, room, valid, cls, addr);
+    endtask
+
+    function atc_hn_request line_access(bit write, int node, int cls);
+      if (write) return env.nodes[node].write_unique(fresh(), cls, '1);
+      return env.nodes[node].issue(REQ_READ_ONCE, fresh(), cls);
+    endfunction
+
+    // One round: accesses of classes c and d wait with every room bit low.
+    // Both bits rise in cycle t, and c's falls in t+1 while d's stays high.
+    // The port shows d's access in t+1, or nothing in t+1 and d's in t+2.
+    // Then c's bit comes back, first in single-cycle pulses, which may choose
+    // its access but must never present it.
+    task idle_round(bit write, int round);
+      string what = $sformatf("%s round %0d", write ? "write" : "read", round);
+      int c = $urandom_range(HN_CLASSES - 1);
+      int d = (c + 1 + $urandom_range(HN_CLASSES - 2)) % HN_CLASSES;
+      int node = HN_CNODES + (2 * round) % HN_CNODES;
+      atc_hn_request early[$];
+      atc_hn_request access_c;
+      atc_hn_request access_d;
+      bit valid;
+      int cls;
+      bit [47:0] addr;
+      int count;
+      int waited;
+      bit found;
+
+      // Other accesses first, so that the port's choice starts elsewhere
+      hold_room(write, '1, 1);
+      count = $urandom_range(3);
+      for (int i = 0; i < count; i++)
+        early.push_back(line_access(write, HN_CNODES + (2 * round + 5 + i) % HN_CNODES,
+                                    $urandom_range(HN_CLASSES - 1)));
+      foreach (early[i]) wait_done_within(early[i], 2000, {what, ", access before the case"});
+
+      // Both accesses wait at the port
+      hold_room(write, '0, 1);
+      if ($urandom_range(1)) begin
+        access_c = line_access(write, node, c);
+        hold_room(write, '0, $urandom_range(3));
+        access_d = line_access(write, node + 1, d);
+      end else begin
+        access_d = line_access(write, node + 1, d);
+        hold_room(write, '0, $urandom_range(3));
+        access_c = line_access(write, node, c);
+      end
+      while (!access_c.accepted || !access_d.accepted) hold_room(write, '0, 1);
+      hold_room(write, '0, 16 + $urandom_range(8));
+      env.note($sformatf("%s: class %0d %h and class %0d %h wait", what, c, access_c.addr, d,
+                         access_d.addr));
+
+      // Cycle t
+      port_cycle(write, mask(c, d), valid, cls, addr);
+
+      // Cycle t+1, then t+2 if the port was idle
+      port_cycle(write, mask(d), valid, cls, addr);
+      if (valid) begin
+        if (addr == access_d.addr) next_count[write]++;
+        else env.error($sformatf("%s: class %0d presented for %h in t+1, expected class %0d for %h", what, cls,
+                                 addr, d, access_d.addr));
+      end else begin
+        port_cycle(write, mask(d), valid, cls, addr);
+        if (!valid) env.error($sformatf("%s: port idle in t+1 and t+2 with class %0d waiting and its bit high", what, d));
+        else if (addr == access_d.addr) idle_count[write]++;
+        else env.error($sformatf("%s: class %0d presented for %h in t+2, expected class %0d for %h", what, cls,
+                                 addr, d, access_d.addr));
+      end
+
+      // Past a wrong outcome, d still has to go before c's part
+      waited = 0;
+      while (!(valid && addr == access_d.addr) && waited < 20) begin
+        port_cycle(write, mask(d), valid, cls, addr);
+        waited++;
+      end
+      if (!(valid && addr == access_d.addr))
+        env.error($sformatf("%s: class %0d never presented with its bit high", what, d));
+
+      // Single-cycle pulses of c's bit
+      hold_room(write, '0, 1 + $urandom_range(2));
+      count = $urandom_range(2);
+      for (int i = 0; i < count; i++) begin
+        hold_room(write, mask(c), 1);
+        hold_room(write, '0, 1 + $urandom_range(2));
+        pulse_count[write]++;
+      end
+
+      // c's bit steady from cycle u, and its access in u+1 at the earliest
+      waited = 0;
+      found = 0;
+      while (!found && waited < 20) begin
+        port_cycle(write, mask(c), valid, cls, addr);
+        waited++;
+        found = valid && addr == access_c.addr;
+        if (valid && !found)
+          env.error($sformatf("%s: class %0d presented for %h, only class %0d waits", what, cls, addr, c));
+      end
+      if (!found) env.error($sformatf("%s: class %0d not presented in 20 cycles of its bit high", what, c));
+      else if (waited - 2 > worst_wait[write]) worst_wait[write] = waited - 2;
+
+      hold_room(write, '1, 1);
+      wait_done_within(access_c, 2000, {what, ", class c"});
+      wait_done_within(access_d, 2000, {what, ", class d"});
+    endtask
+
+    task test_port_idle();
+      int rounds = plusarg("ROUNDS", 40);
+      start(0);
+      env.mem.drive_room = 0;
+      env.mem.ar_stall_pct = 0;
+      env.mem.aw_stall_pct = 0;
+      env.mem.w_stall_pct = 0;
+      env.mem.latency_min = 4;
+      env.mem.latency_max = 40;
+      room_before = '1;
+
+      for (int write = 0; write < 2; write++) begin
+        for (int round = 0; round < rounds; round++)
+          idle_round(write, round);
+        hold_room(write, '1, 1);
+        env.wait_quiet();
+      end
+
+      $display("FIGURE hn_port_idle reads: d presented in t+1 %0d, port idle in t+1 and d in t+2 %0d, c pulses %0d, c presented up to %0d cycles after its bit's second high cycle",
+               next_count[0], idle_count[0], pulse_count[0], worst_wait[0]);
+      $display("FIGURE hn_port_idle writes: d presented in t+1 %0d, port idle in t+1 and d in t+2 %0d, c pulses %0d, c presented up to %0d cycles after its bit's second high cycle",
+               next_count[1], idle_count[1], pulse_count[1], worst_wait[1]);
+      for (int write = 0; write < 2; write++)
+        if (next_count[write] == 0 || idle_count[write] == 0)
+          env.error($sformatf("%s: only one outcome of the fallen bit was seen, the case was not reached",
+                              write ? "writes" : "reads"));
     endtask
 
     // Reads and writes of both classes on new lines: ReadUnique, ReadShared
