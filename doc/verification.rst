@@ -1403,6 +1403,18 @@ hn_room_drop                      Class 13's ``m_axi_arroom`` and
                                   class 2 request completes within 300 cycles of
                                   its handshake, and class 13's requests
                                   complete once its bits return
+hn_port_idle                      A ReadOnce of class c and one of class d wait
+                                  at the manager port with every
+                                  ``m_axi_arroom`` bit low and ARREADY high.
+                                  Both bits rise in cycle t and c's falls in
+                                  t+1. ARVALID in t+1 must then carry d's read,
+                                  or stay low with d's read following in t+2.
+                                  c's bit returns in one-cycle pulses first,
+                                  and c's read may go only after two high
+                                  cycles of its bit. 40 rounds with 0 to 3
+                                  other reads before each, then the same for
+                                  full-line WriteUnique on AW. Both outcomes
+                                  must be seen
 hn_init_ready                     Resets of 6, 3, 13 and 4 cycles, the first
                                   from power-up and the others in random
                                   traffic, with STATUS polled back to back from
@@ -1445,7 +1457,8 @@ reads what the model predicts.
 
 The performance tests print their figure on a line that starts with
 ``FIGURE``, and the bounded-wait tests print each round's wait in frees or
-retires and in cycles the same way. ``hn_victim_b2b``, ``hn_perf_alloc``,
+retires and in cycles the same way. ``hn_port_idle`` prints such a line with the
+count of each outcome of the fallen bit. ``hn_victim_b2b``, ``hn_perf_alloc``,
 ``hn_isolation``, ``hn_bib_quota`` and the bounded-wait tests need the
 ``SET_W`` 2 build.
 
