@@ -259,3 +259,12 @@ Weaknesses:
   it would complete with the error flag cleared by the reset, so a write
   that should be refused completes without PSLVERR. An APB requester is
   idle in reset, so no test presents it.
+* The fallen room bit test ``hn_port_idle`` keeps ARREADY and AWREADY
+  high, so every valid cycle it sees is a new presentation. A fallen bit
+  next to an access that is held for its handshake is only reached at
+  random in ``hn_room_drop``. The specification gives no bound on how soon a
+  lone waiting access is chosen once its bit is high, so the test allows 20
+  cycles. It always saw the access in the second high cycle.
+* The count of checked loads printed at the end of a test leaves out
+  ReadOnce data, which is compared with the stores since the request but not
+  counted, so ``hn_port_idle`` prints zero.
