@@ -703,6 +703,7 @@ package atc_tb_pkg;
     bit fetch_held[bit [47:0]];
     bit b_held[bit [47:0]];
     int fetch_errors[bit [47:0]];
+    bit fetch_decerr[bit [47:0]];
     int write_errors[bit [47:0]];
 
     // Fetches by ARID
@@ -867,7 +868,7 @@ package atc_tb_pkg;
       fetch_data[id][1] = env.mem_beat(addr, 1);
       fetch_resp[id] = AXI_OKAY;
       if (fetch_errors.exists(addr) && fetch_errors[addr] > 0) begin
-        fetch_resp[id] = AXI_SLVERR;
+        fetch_resp[id] = fetch_decerr.exists(addr) && fetch_decerr[addr] ? AXI_DECERR : AXI_SLVERR;
         fetch_errors[addr]--;
       end
       if (env.verbose)
