@@ -17,6 +17,7 @@ package atc_tb_error_pkg;
     localparam int IRQ_POISON_LOST = 5;
     localparam int POISON_ENTRIES = 8;
     localparam int POISON_VALID_BIT = 31;
+    localparam int ERR_VALID_BIT = 31;
     localparam bit [31:0] INJECT_DOUBLE = 32'h2;
     localparam bit [31:0] IRQ_ALL = 32'h3F;
 
@@ -125,6 +126,40 @@ package atc_tb_error_pkg;
                   ));
     endtask
 
+    // IRQ_STATUS bits named by mask, and ERR_ADDR_HI.VALID, written back
+    // to 0 so that the next check sees only what follows
+    task clear_errors(bit [31:0] mask = IRQ_ALL);
+      env.reg_write(REG_IRQ_STATUS, mask);
+      env.reg_write(REG_ERR_ADDR_HI, 32'h1 << ERR_VALID_BIT);
+    endtask
+
+    // With VALID 0 the slice bits of the kept line read 0
+    task expect_err_addr(bit [47:0] line, bit valid, string what);
+      bit [31:0] low;
+      bit [31:0] high;
+      bit [31:0] expected_low = line[31:0];
+      bit [31:0] expected_high = {valid, 15'h0, line[47:32]};
+      if (!valid) expected_low[8:6] = 0;
+      env.reg_read(REG_ERR_ADDR_LO, low);
+      env.reg_read(REG_ERR_ADDR_HI, high);
+      if (low != expected_low || high != expected_high)
+        env.error($sformatf(
+                  "%s: ERR_ADDR_HI/LO %08h %08h, expected %08h %08h",
+                  what,
+                  high,
+                  low,
+                  expected_high,
+                  expected_low
+                  ));
+    endtask
+
+    // A fill that memory answered OKAY, of a poisoned line or not, sets no
+    // FILL_ERR and leaves ERR_ADDR with VALID 0 on the line kept before
+    task expect_fill_quiet(bit [47:0] kept, string what);
+      expect_irq_bit(IRQ_FILL_ERR, 0, {what, ", FILL_ERR"});
+      expect_err_addr(kept, 0, {what, ", ERR_ADDR"});
+    endtask
+
     function int fetches_of(bit [47:0] line);
       return env.memory.fetch_count.exists(line) ? env.memory.fetch_count[line] : 0;
     endfunction
@@ -210,6 +245,8 @@ package atc_tb_error_pkg;
       listed.push_back(line);
       expect_table(listed, "after the eviction");
       expect_reg(REG_ECC_UNCORR, 1, "ECC_UNCORR after the victim read");
+      expect_err_addr(line, 1, "after the victim read");
+      clear_errors();
 
       // Reads copy the buffer entry and must fail
       fetches = fetches_of(line);
@@ -227,6 +264,7 @@ package atc_tb_error_pkg;
         env.error("the write-back got its B during the reads");
       if (fetches_of(line) != fetches)
         env.error("the line was fetched while its write-back had no B");
+      expect_fill_quiet(line, "after the reads from the buffer");
       env.memory.b_stall = 0;
       wait_quiet_within(WRITE_BACK_LIMIT, "release of the held B");
       expect_irq_bit(IRQ_WB_ERR, 0, "write-backs answered OKAY");
@@ -243,6 +281,8 @@ package atc_tb_error_pkg;
                    "partial write of the listed line");
       read_expect(line, other, 0, AXI_SLVERR, "read after the refused partial write");
       expect_table(listed, "after reads and a partial write");
+      expect_fill_quiet(line, "after the fills from memory");
+      expect_reg(REG_ECC_UNCORR, 1, "ECC_UNCORR after the fills from memory");
 
       // A full-line write leaves good data and frees the entry
       fresh = random_line();
@@ -265,6 +305,7 @@ package atc_tb_error_pkg;
       write_expect(evictor, cls, random_line(), '1, AXI_OKAY, "write that evicts the second line");
       wait_write_back(line, 1, "second bad victim");
       env.wait_cycles(20);
+      expect_err_addr(line, 1, "after the second victim read");
       listed.push_back(line);
       expect_table(listed, "after the second eviction");
       fresh = random_line();
@@ -312,8 +353,10 @@ package atc_tb_error_pkg;
       evict_by(line, evictor, cls, "failing write-back");
       expect_memory(line, data, "failing write-back data");
       expect_irq_bit(IRQ_WB_ERR, 1, "write-back answered SLVERR");
+      expect_err_addr(line, 1, "after the failed write-back");
       listed.push_back(line);
       expect_table(listed, "after the failed write-back");
+      clear_errors();
 
       // Our memory model stores the beats before it answers. Put the old
       // line back, as a memory that dropped the write would hold it.
@@ -329,6 +372,34 @@ package atc_tb_error_pkg;
       read_expect(line, other, 0, AXI_SLVERR, "read after the refused partial write");
       if (fetches_of(line) == fetches) env.error("reads of the listed line fetched nothing");
       expect_table(listed, "after the reads");
+      expect_fill_quiet(line, "after the fills of the listed line");
+
+      // Memory fails the fill too, which sets FILL_ERR and keeps the line
+      fetches = fetches_of(line);
+      env.memory.fetch_errors[line] = 1;
+      read_expect(line, cls, 0, AXI_SLVERR, "read whose fill memory answered SLVERR");
+      if (fetches_of(line) != fetches + 1)
+        env.error($sformatf(
+                  "%0d fetches for the failing fill, expected 1", fetches_of(line) - fetches));
+      expect_irq_bit(IRQ_FILL_ERR, 1, "poisoned fill answered SLVERR");
+      expect_err_addr(line, 1, "poisoned fill answered SLVERR");
+      expect_table(listed, "after the failing fill");
+      read_expect(line, other, 0, AXI_SLVERR, "read after the failing fill");
+      clear_errors();
+
+      // The same with DECERR from memory
+      fetches = fetches_of(line);
+      env.memory.fetch_errors[line] = 1;
+      env.memory.fetch_decerr[line] = 1;
+      read_expect(line, other, 0, AXI_SLVERR, "read whose fill memory answered DECERR");
+      env.memory.fetch_decerr.delete(line);
+      if (fetches_of(line) != fetches + 1)
+        env.error($sformatf(
+                  "%0d fetches for the DECERR fill, expected 1", fetches_of(line) - fetches));
+      expect_irq_bit(IRQ_FILL_ERR, 1, "poisoned fill answered DECERR");
+      expect_err_addr(line, 1, "poisoned fill answered DECERR");
+      expect_table(listed, "after the DECERR fill");
+      clear_errors();
 
       // Cleared by software: memory's copy comes back
       clear_entry(0);
@@ -338,6 +409,7 @@ package atc_tb_error_pkg;
       expect_table(listed, "after POISON_CLEAR");
       read_expect(line, other, stale, AXI_OKAY, "read after POISON_CLEAR");
       read_expect(line, cls, stale, AXI_OKAY, "second read after POISON_CLEAR");
+      expect_fill_quiet(line, "after the fills following POISON_CLEAR");
     endtask
 
     // Eight entries, a line that is reported twice, overflow and reuse of
@@ -394,10 +466,16 @@ package atc_tb_error_pkg;
         end
       end
 
+      // Line 0's victim read was the first error, and VALID kept it. Clear
+      // all but POISON_LOST, which the interrupt check below still needs.
+      expect_err_addr(lines[0], 1, "after eleven evictions");
+      clear_errors(IRQ_ALL & ~(32'h1 << IRQ_POISON_LOST));
+
       // Listed lines still fail
       read_expect(lines[0], cls, 0, AXI_SLVERR, "line 0 (entry 0)");
       read_expect(lines[7], other_class(cls), 0, AXI_SLVERR, "line 7 (entry 7)");
       read_expect(lines[10], cls, 0, AXI_SLVERR, "line 10 (entry 3)");
+      expect_fill_quiet(lines[0], "after the fills of listed lines");
 
       // Interrupt and counter clear
       env.reg_write(REG_IRQ_MASK, 1 << IRQ_POISON_LOST);
@@ -426,6 +504,7 @@ package atc_tb_error_pkg;
       bit done;
       bit valid;
       bit [47:0] addr;
+      int listed_at;
       trace_event_t found[$];
       longint start_cycle;
       begin_error_test();
@@ -450,6 +529,8 @@ package atc_tb_error_pkg;
         env.error($sformatf("clean wrote the line back %0d times, expected 1", write_backs_of(line)
                   ));
       expect_memory(line, data ^ double_flip(word), "cleaned bad line");
+      expect_err_addr(line, 1, "after the clean's read of the bad word");
+      clear_errors();
       for (int i = 0; i < POISON_ENTRIES; i++) begin
         read_entry(i, valid, addr);
         if (valid) env.note($sformatf("after the clean, poison entry %0d holds %012h", i, addr));
@@ -469,6 +550,8 @@ package atc_tb_error_pkg;
       if (found.size() != 2) env.error($sformatf("%0d read lookups, expected 2", found.size()));
       if (fetches_of(line) != fetches) env.error("the cleaned line was fetched");
       expect_reg(REG_ECC_UNCORR, 2, "ECC_UNCORR after two reads");
+      expect_irq_bit(IRQ_FILL_ERR, 0, "hits on the bad word");
+      expect_err_addr(line, 1, "hits on the bad word");
 
       // A partial write into the bad word fails
       strobe = 64'hFF << (8 * word);
@@ -488,6 +571,35 @@ package atc_tb_error_pkg;
       evict_by(line, evictor, cls, "replaced line");
       expect_memory(line, fresh, "replaced line written back");
       read_expect(line, other, fresh, AXI_OKAY, "read of the replaced line from memory");
+
+      // A clean whose write-back fails lists the line and leaves it valid.
+      // Once evicted, its fill fails without FILL_ERR.
+      set = fresh_set();
+      line = fresh_line(set);
+      evictor = fresh_line(set);
+      clear_errors();
+      write_expect(line, cls, random_line(), '1, AXI_OKAY, "full write of the line to clean");
+      env.memory.write_errors[line] = 1;
+      clean_range(line, 1);
+      maint_idle_within(MAINT_LIMIT, done);
+      if (!done) env.error("clean with a failing write-back did not finish");
+      wait_quiet_within(WRITE_BACK_LIMIT, "clean with a failing write-back");
+      expect_irq_bit(IRQ_WB_ERR, 1, "clean answered SLVERR");
+      expect_err_addr(line, 1, "after the failed clean");
+      listed_at = -1;
+      for (int i = 0; i < POISON_ENTRIES; i++) begin
+        read_entry(i, valid, addr);
+        if (valid && addr == line && listed_at < 0) listed_at = i;
+      end
+      if (listed_at < 0) env.error("the line of the failed clean is not listed");
+      clear_errors();
+      write_expect(evictor, cls, random_line(), '1, AXI_OKAY, "write that evicts the cleaned line");
+      wait_quiet_within(WRITE_BACK_LIMIT, "eviction of the cleaned line");
+      fetches = fetches_of(line);
+      read_expect(line, other, 0, AXI_SLVERR, "read of the listed line after its eviction");
+      if (fetches_of(line) == fetches) env.error("the listed line was not fetched");
+      expect_fill_quiet(line, "after the fill of the line of the failed clean");
+      if (listed_at >= 0) expect_entry(listed_at, line, "after the fill of the listed line");
     endtask
   endclass
 
