@@ -202,11 +202,9 @@ Weaknesses
 * The tag pipeline testbench models the replay queue at the level of parks,
   replays and leaves. Wake-ups, the arbiter's replay turn and the class
   release are checked only by the bound assertions in top-level tests.
-* No test checks that a fill of a poisoned line leaves
-  ``IRQ_STATUS.FILL_ERR`` and ``ERR_ADDR`` alone. The poison tests check its
-  SLVERR responses and the table but read neither register after the fill.
-  The MSHR file raises its fill error only for an error from memory, which
-  was found by reading the RTL.
+* A poisoned fill that memory also fails is run only in
+  ``poison_wb_error``, once with SLVERR and once with DECERR, each time with
+  one read waiting and no merged write.
 
 Home node
 ---------

@@ -694,8 +694,11 @@ poison_wb_error     A write-back answered SLVERR sets ``IRQ_STATUS.WB_ERR``
                     and lists its line. The testbench then puts the old line
                     back into the memory model, as a memory that dropped the
                     write would hold it. Reads by two classes and a partial
-                    write get SLVERR until ``POISON_CLEAR`` frees the entry.
-                    After that, reads return the old line with OKAY.
+                    write get SLVERR. Memory then answers one fill of the
+                    line SLVERR and a later one DECERR. Each read gets
+                    SLVERR, sets ``FILL_ERR`` and leaves the line in
+                    ``ERR_ADDR``, and the entry stays. Once ``POISON_CLEAR``
+                    frees the entry, reads return the old line with OKAY.
 poison_table_full   Eleven lines are poisoned one at a time. Lines 0 and 7
                     carry a bad word and also get SLVERR on their write-back,
                     so each is reported twice and must still take one entry.
@@ -713,8 +716,22 @@ poison_clean        A dirty line with a double-bit error is cleaned by a
                     fetch nothing, get SLVERR and count in ``ECC_UNCORR``. A
                     partial write into the bad word gets SLVERR. A full-line
                     write then replaces the line, no entry lists it, and it
-                    reads back with OKAY from the cache and from memory.
+                    reads back with OKAY from the cache and from memory. A
+                    second line is cleaned while memory answers its
+                    write-back SLVERR. The line must be listed. After a
+                    full-line write of its set has evicted it, a read
+                    fetches it and gets SLVERR.
 ==================  =========================================================
+
+Each test also reads ``IRQ_STATUS`` and ``ERR_ADDR`` around the fills of
+listed lines. Before them it checks that ``ERR_ADDR`` holds the line of the
+first error of the test (a victim read, a failed write-back or a clean's
+read) with VALID set, and then writes ones to clear ``FILL_ERR`` and VALID.
+A fill that memory answers OKAY must leave ``FILL_ERR`` clear and VALID at
+0, with ``ERR_ADDR`` still holding the earlier line and its slice bits
+reading 0. Reads that copy a listed line from the write-back buffer are
+checked in the same way. In ``poison_table_full`` the interrupt check at the
+end still needs ``POISON_LOST``, so that bit is not cleared.
 
 The specification does not say whether a clean of a line with an
 uncorrectable word lists the line, so ``poison_clean`` prints the table after
