@@ -82,6 +82,7 @@ class atc_hn_env;
   atc_hn_seen r_log[$];
   atc_hn_seen aw_log[$];
   atc_hn_seen b_log[$];
+  atc_hn_seen ack_log[$];
   int unsigned cmp_count;
   int unsigned req_count;
   int unsigned snp_count;
@@ -508,6 +509,11 @@ class atc_hn_env;
   function void take_ack();
     int home_id = ack_cur;
     ack_cur = -1;
+    if (logging) begin
+      atc_hn_seen item = seen(0, ack_line.exists(home_id) ? ack_line[home_id] : '0);
+      item.id = home_id;
+      ack_log.push_back(item);
+    end
     if (ack_line.exists(home_id)) begin
       line_ack.delete(ack_line[home_id]);
       ack_line.delete(home_id);
@@ -631,6 +637,7 @@ class atc_hn_env;
     r_log.delete();
     aw_log.delete();
     b_log.delete();
+    ack_log.delete();
   endfunction
 
   // Everything the testbench holds goes with a reset of the home node
