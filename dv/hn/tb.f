@@ -8,4 +8,5 @@ dv/hn/tb/atc_hn_tb_perr_tests.sv
 dv/hn/tb/atc_hn_tb_reg_tests.sv
 dv/hn/tb/atc_hn_tb_quota_tests.sv
 dv/hn/tb/atc_hn_tb_port_tests.sv
+dv/hn/tb/atc_hn_tb_retire_tests.sv
 dv/hn/tb/tb_hn.sv

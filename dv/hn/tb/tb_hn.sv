@@ -10,6 +10,7 @@ module tb_hn #(
   import atc_hn_tb_reg_tests_pkg::*;
   import atc_hn_tb_quota_tests_pkg::*;
   import atc_hn_tb_port_tests_pkg::*;
+  import atc_hn_tb_retire_tests_pkg::*;
 
   logic clk = 1'b0;
 
@@ -117,7 +118,7 @@ module tb_hn #(
   always_comb dut.u_ports_chk.crafted_acks = bus.crafted_acks;
 
   atc_hn_env env;
-  atc_hn_port_tests tests;
+  atc_hn_retire_tests tests;
 
   initial begin
     string name;
