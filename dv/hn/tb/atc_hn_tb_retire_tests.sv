@@ -327,7 +327,6 @@ package atc_hn_tb_retire_tests_pkg;
       int holds[5] = '{0, 1, 2, 5, 12};
       int cmp_holds[5] = '{-1, 0, 1, 3, 8};
       int offsets[7] = '{0, 1, 2, 5, -1, -2, -5};
-      if (sets > 4) $fatal(1, "hn_retire_timing needs the SET_W=2 build");
       start(0);
       large_caches();
       env.mem.set_fixed(6);
