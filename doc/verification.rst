@@ -1463,6 +1463,19 @@ hn_full_rate                      Every class at RESERVE 0 and MAX 64, 32 nodes
                                   must fall (a full tracker) in at least 100,
                                   and all 16 classes must be seen. The oldest
                                   request in flight is printed
+hn_retire_timing                  The retire rule of Order of events in a
+                                  transaction, read on the room bit of a class
+                                  at tracker MAX 1: ReadShared and ReadUnique
+                                  with the CompAck held 1 to 13 cycles, ReadOnce
+                                  and WriteUnique with ``m_cmp_ready`` low 0 to
+                                  9 cycles, and ReadShared of an M line with the
+                                  slice write's B 5 cycles before to 5 after the
+                                  CompAck. The bit must rise in the cycle after
+                                  the retire that the handshakes give, a ReadOnce
+                                  of the line taken meanwhile must read the slice
+                                  only after the retire, and a ReadShared
+                                  presented in the retire cycle must meet the
+                                  added read latency
 ================================  ================================================
 
 Every request other than a WriteUnique carries random strobes, and every
