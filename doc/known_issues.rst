@@ -255,9 +255,9 @@ Weaknesses:
 * The retire test, ``hn_retire_timing``, times each retire with no other
   transaction of its class active and no other retire near it, so a
   retire that waits behind others (one retire a cycle) is not timed in
-  cycles. The lookup of a
-  request that waits for its line cannot be seen at the ports, and the test
-  checks only that its slice read comes after the retire cycle. A lookup
+  cycles. The lookup of a request that waits for its line cannot be seen at
+  the ports, and the test checks only that its slice read comes after the
+  retire cycle. A lookup
   one cycle early passes that check unless its read goes out in the same
   cycle.
 * Found by reading the register file, not run: an APB access whose setup

@@ -1498,8 +1498,10 @@ until the cycle after its retire. An entry that ended within the last eight
 cycles (``+ROOM_SLACK``) is counted both ways, and a room bit is checked
 only in the cycles where both counts give the same answer. Under load the
 tracker was seen to retire up to six cycles after the last port event
-(``hn_room_quota`` with seed 3 needs a slack of 6), and the specification
-gives no bound, so the slack is not a limit of the design. The test prints
+(``hn_room_quota`` with seed 3 needs a slack of 6). The specification gives
+the retire cycle of a lone transaction (measured by ``hn_retire_timing``) but
+no bound on a retire that waits behind others, so the slack is not a limit of
+the design. The test prints
 how many bits were checked high, low and by a reserve alone, and how many
 were left undecided. ``hn_isolation`` runs 40,000 cycles and is the longest
 home node test (about 100 s of CPU in Verilator).
