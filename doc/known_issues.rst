@@ -247,19 +247,13 @@ Weaknesses:
   The testbench of the home node in front of the slice is compiled the
   same way.
 * The unit testbenches of ``dv/hn/unit`` run with ``make unit``, outside CI.
-* The test ``hn_reset_mid`` checks the ready outputs from a cycle count read
-  after a falling clock edge, which can lag the clock loop by one cycle. At
-  ``SET_W`` 2 its window then ends before the sweep does, and it did not
-  catch ready outputs raised during the sweep. ``hn_init_ready`` checks
-  that window cycle by cycle.
 * The retire test, ``hn_retire_timing``, times each retire with no other
   transaction of its class active and no other retire near it, so a
   retire that waits behind others (one retire a cycle) is not timed in
   cycles. The lookup of a request that waits for its line cannot be seen at
   the ports, and the test checks only that its slice read comes after the
-  retire cycle. A lookup
-  one cycle early passes that check unless its read goes out in the same
-  cycle.
+  retire cycle. A lookup one cycle early passes that check unless its read
+  goes out in the same cycle.
 * Found by reading the register file, not run: an APB access whose setup
   phase falls in the last cycle of a reset and whose access phase follows
   it would complete with the error flag cleared by the reset, so a write

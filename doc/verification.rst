@@ -1512,7 +1512,10 @@ specification does not say in which phase of a read the register is
 sampled. READY only rises after a reset, so a read that finds it clear
 proves it clear in its setup cycle either way. The sweep clears one set a
 cycle, so READY is also clear in the first ``2**SET_W`` cycles after
-``rst_n`` rises.
+``rst_n`` rises. ``hn_reset_mid`` and ``hn_reset_short`` check the same
+window with a STATUS read every three cycles. They sample the ports on each
+rising edge of ``clk`` from the first cycle with ``rst_n`` high, and take
+the cycle of a read from that edge too.
 
 Cover points
 ~~~~~~~~~~~~

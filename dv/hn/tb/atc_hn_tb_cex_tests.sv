@@ -426,19 +426,28 @@ package atc_hn_tb_cex_tests_pkg;
     endfunction
 
     // Poll STATUS from the release of a reset until READY is read set, and
-    // check the sweep's bound. last_not_ready is the setup cycle of the last
-    // read that found READY clear, -1 if none did.
-    task poll_ready(longint released, string what, output longint last_not_ready);
+    // check the sweep's bound. closed_until is the last cycle in which READY
+    // is known to be clear: the last of the sweep's 2**SET_W cycles, or the
+    // setup cycle of a later read that found it clear.
+    task poll_ready(longint released, string what, output longint closed_until);
       bit [31:0] status;
-      last_not_ready = -1;
+      longint setup;
+      closed_until = released + (1 << env.set_w) - 1;
       do begin
         env.reg_read(REG_STATUS, status);
-        if (!status[STATUS_READY]) last_not_ready = env.cycle - 2;
-        if (env.cycle - released > (1 << env.set_w) + 200) $fatal(1, "watchdog: STATUS.READY never set");
+
+        // reg_read returns on a falling edge that the clock loop may not have
+        // counted yet, so we read the count on the rising edge after it
+        @(posedge env.vif.clk);
+        setup = env.cycle - 2;
+        if (!status[STATUS_READY] && setup > closed_until) closed_until = setup;
+        if (setup - released > (1 << env.set_w) + 200) $fatal(1, "watchdog: STATUS.READY never set");
       end while (!status[STATUS_READY]);
-      if (env.cycle - released > (1 << env.set_w) + 16 + 4)
-        env.error($sformatf("%sSTATUS.READY set %0d cycles after reset, bound %0d", what, env.cycle - released,
-                            (1 << env.set_w) + 16));
+
+      // A read every three cycles
+      if (setup - released > (1 << env.set_w) + 16 + 2)
+        env.error($sformatf("%sSTATUS.READY first read set in cycle %0d after reset, bound %0d", what,
+                            setup - released, (1 << env.set_w) + 16));
     endtask
 
     task test_reset_mid();
@@ -448,7 +457,7 @@ package atc_hn_tb_cex_tests_pkg;
       longint opened = -1;
       longint room_cycle = -1;
       longint ready_cycle = -1;
-      longint last_not_ready;
+      longint closed_until;
       int ops = plusarg("OPS", 60);
       start(0);
       random_setup(plusarg("LINES", 96), 16, 6, 100000);
@@ -478,22 +487,23 @@ package atc_hn_tb_cex_tests_pkg;
         first = env.nodes[5].issue(REQ_READ_SHARED, pool[0]);
         env.vif.rst_n = 1'b1;
         released = env.cycle;
+
+        // Ports as the design sees them on each rising edge, from the first
+        // cycle with rst_n high
         fork
-          begin
-            while (room_cycle < 0 || ready_cycle < 0) begin
-              @(negedge env.vif.clk);
-              #2;
-              if (opened < 0 && open_ports() != "") opened = env.cycle;
-              if (ready_cycle < 0 && env.vif.s_req_ready) ready_cycle = env.cycle;
-              if (env.vif.s_req_room != 0) room_cycle = env.cycle;
-            end
+          while (room_cycle < 0 || ready_cycle < 0) begin
+            @(posedge env.vif.clk);
+            if (opened < 0 && open_ports() != "") opened = env.cycle;
+            if (ready_cycle < 0 && env.vif.s_req_ready) ready_cycle = env.cycle;
+            if (env.vif.s_req_room != 0) room_cycle = env.cycle;
           end
         join_none
-        poll_ready(released, "", last_not_ready);
+        poll_ready(released, "", closed_until);
         env.last_progress = env.cycle;
         wait_done(first);
-        if (opened >= 0 && opened <= last_not_ready)
-          env.error($sformatf("ports open at %0d while STATUS.READY read clear at %0d", opened, last_not_ready));
+        if (opened >= 0 && opened <= closed_until)
+          env.error($sformatf("ports open in cycle %0d after reset, READY clear until cycle %0d", opened - released,
+                              closed_until - released));
         if (room_cycle < 0 || first.accept_cycle > room_cycle + 1)
           env.error($sformatf("first request accepted at %0d, room set at %0d", first.accept_cycle, room_cycle));
         if (first.accept_cycle != ready_cycle)

@@ -833,7 +833,7 @@ package atc_hn_tb_reg_tests_pkg;
         longint released;
         longint opened = -1;
         longint ready_cycle = -1;
-        longint last_not_ready;
+        longint closed_until;
         int low = lengths[round];
 
         env.wait_cycles($urandom_range(500, 200));
@@ -863,18 +863,17 @@ package atc_hn_tb_reg_tests_pkg;
 
         fork
           while (ready_cycle < 0) begin
-            @(negedge env.vif.clk);
-            #2;
+            @(posedge env.vif.clk);
             if (opened < 0 && open_ports() != "") opened = env.cycle;
             if (env.vif.s_req_ready) ready_cycle = env.cycle;
           end
         join_none
-        poll_ready(released, $sformatf("round %0d, %0d-cycle reset: ", round, low), last_not_ready);
+        poll_ready(released, $sformatf("round %0d, %0d-cycle reset: ", round, low), closed_until);
         env.last_progress = env.cycle;
         wait_done(first);
-        if (opened >= 0 && opened <= last_not_ready)
-          env.error($sformatf("round %0d: ports open at %0d while STATUS.READY read clear at %0d", round, opened,
-                              last_not_ready));
+        if (opened >= 0 && opened <= closed_until)
+          env.error($sformatf("round %0d: ports open in cycle %0d after reset, READY clear until cycle %0d", round,
+                              opened - released, closed_until - released));
         if (first.accept_cycle != ready_cycle)
           env.error($sformatf("round %0d: first request accepted at %0d, s_req_ready first high at %0d", round,
                               first.accept_cycle, ready_cycle));
