@@ -1404,7 +1404,9 @@ hn_reset_first_cycle              Exact mode. Three resets, each with a request
                                   waiting at the port and an APB access (ID,
                                   STATUS, a write of IRQ_MASK) in the first cycle
                                   after ``rst_n`` rises. The access completes at
-                                  once, STATUS.READY is still clear, and the
+                                  once, STATUS.READY is still clear and is read
+                                  set within the sweep's bound, ``s_req_ready``
+                                  stays low while READY is known clear, and the
                                   request is taken in the first cycle
                                   ``s_req_ready`` is high
 hn_room_drop                      Class 13's ``m_axi_arroom`` and

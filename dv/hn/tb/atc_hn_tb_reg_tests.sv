@@ -751,7 +751,7 @@ package atc_hn_tb_reg_tests_pkg;
         bit [31:0] rdata;
         bit slverr;
         bit ready;
-        bit [31:0] status;
+        longint closed_until;
 
         env.vif.rst_n = 1'b0;
         env.wait_cycles(1);
@@ -795,10 +795,7 @@ package atc_hn_tb_reg_tests_pkg;
           env.error("STATUS.READY set in the second cycle after reset, before a sweep of every set");
 
         // READY within the bound, then the request goes in the first cycle the port is ready
-        do begin
-          env.reg_read(REG_STATUS, status);
-          if (env.cycle - released > (1 << env.set_w) + 200) $fatal(1, "watchdog: STATUS.READY never set");
-        end while (!status[STATUS_READY]);
+        poll_ready(released, $sformatf("round %0d: ", round), closed_until);
         env.last_progress = env.cycle;
         wait_done(t);
         env.wait_quiet();
@@ -808,6 +805,9 @@ package atc_hn_tb_reg_tests_pkg;
         if (ready_cycle - released > (1 << env.set_w) + 16)
           env.error($sformatf("round %0d: s_req_ready first high %0d cycles after reset", round,
                               ready_cycle - released));
+        if (ready_cycle >= 0 && ready_cycle <= closed_until)
+          env.error($sformatf("round %0d: s_req_ready high in cycle %0d after reset, READY clear until cycle %0d",
+                              round, ready_cycle - released, closed_until - released));
         expect_completion("request in the first cycle after the sweep", t, CMP_COMPDATA, GRANT_E);
         if (round == 2) begin
           env.expect_reg(REG_IRQ_MASK, '1, 32'h3, "IRQ_MASK written in the first cycle after reset");
