@@ -172,7 +172,6 @@ module tb_hn_tracker #(
   int p_alloc = 40;
   int p_alloc_err = 0;
   int p_iss_ready = 80;
-  int p_active = 70;
   int p_park_bib = 10;
   int p_park_set = 10;
   int p_park_full = 10;
@@ -1187,7 +1186,6 @@ module tb_hn_tracker #(
         p_park_full = 5;
       end
       "park": begin
-        p_active = 40;
         p_park_bib = 20;
         p_park_set = 20;
         p_park_full = 20;
