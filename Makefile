@@ -33,10 +33,12 @@ HN_TEST_SETW := $(sort $(HN_DEFAULT_SETW) $(patsubst @%,%,$(filter @%, \
 	$(shell sed 's/#.*//' $(HN_TEST_LIST) 2>/dev/null))))
 
 # Home node in front of the slice. Both blocks share the RAM and ECC
-# modules, so their file lists are merged without repeats.
+# modules, and their checkers share one module too, so their file lists are
+# merged without repeats.
 HN_SLC_TB_F := dv/hn_slc/tb.f
 HN_SLC_TEST_LIST := dv/hn_slc/tests/list.txt
 HN_SLC_RTL_F := $(BUILD)/hn_slc_rtl.f
+HN_SLC_CHK_F := $(BUILD)/hn_slc_chk.f
 HN_SLC_TEST_SETW := $(sort $(HN_DEFAULT_SETW) $(patsubst @%,%,$(filter @%, \
 	$(shell sed 's/#.*//' $(HN_SLC_TEST_LIST) 2>/dev/null))))
 
@@ -173,11 +175,15 @@ $(HN_SLC_RTL_F): $(RTL_F) $(HN_RTL_F)
 	@mkdir -p $(@D)
 	@awk '!seen[$$0]++' $(RTL_F) $(HN_RTL_F) > $@
 
-$(BUILD)/vl_hn_slc_%/Vtb_hn_slc: $(HN_SLC_RTL_F) \
+$(HN_SLC_CHK_F): $(CHK_F) $(HN_CHK_F)
+	@mkdir -p $(@D)
+	@awk '!seen[$$0]++' $(CHK_F) $(HN_CHK_F) > $@
+
+$(BUILD)/vl_hn_slc_%/Vtb_hn_slc: $(HN_SLC_RTL_F) $(HN_SLC_CHK_F) \
 	$(shell cat $(RTL_F) $(HN_RTL_F) $(CHK_F) $(HN_CHK_F) $(HN_SLC_TB_F) 2>/dev/null | grep -v '^[-+#]') \
 	$(wildcard rtl/*.vh dv/model/*.svh dv/hn/tb/*.svh dv/hn_slc/*.sv) | check-hn-slc-list
 	@mkdir -p $(BUILD)/vl_hn_slc_$*
-	$(VERILATOR) $(VL_HN_SLC_FLAGS) -GSET_W=$* -f $(HN_SLC_RTL_F) -f $(CHK_F) -f $(HN_CHK_F) \
+	$(VERILATOR) $(VL_HN_SLC_FLAGS) -GSET_W=$* -f $(HN_SLC_RTL_F) -f $(HN_SLC_CHK_F) \
 	  -f $(HN_SLC_TB_F) --top-module tb_hn_slc -Mdir $(BUILD)/vl_hn_slc_$* -o Vtb_hn_slc \
 	  > $(BUILD)/vl_hn_slc_$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/vl_hn_slc_$*/build.log; exit 1; }
@@ -187,7 +193,7 @@ test-hn-slc-verilator: check-hn-slc-list $(foreach w,$(HN_SLC_TEST_SETW),$(BUILD
 	  --default-setw $(HN_DEFAULT_SETW) --logdir $(BUILD)/logs_hn_slc_vl --jobs $(JOBS) -- \
 	  '$(BUILD)/vl_hn_slc_{setw}/Vtb_hn_slc +TEST={test} {args} +verilator+seed+{seed} +verilator+rand+reset+2'
 
-test-hn-slc-event: check-hn-slc-list $(HN_SLC_RTL_F)
+test-hn-slc-event: check-hn-slc-list $(HN_SLC_RTL_F) $(HN_SLC_CHK_F)
 	$(PYTHON) dv/run_tests.py --label hn-slc-event --list $(HN_SLC_TEST_LIST) --known $(KNOWN) \
 	  --default-setw $(HN_DEFAULT_SETW) --logdir $(BUILD)/logs_hn_slc_ev --jobs $(JOBS) -- \
 	  '$(HN_SLC_EVENT_SIM_RUN)'
