@@ -19,9 +19,9 @@ HN_EVENT_SIM_RUN = $(EVENT_SIM) sim --timescale 1ns/1ps -Irtl -Idv/hn/model -Idv
 	--seed {seed} --two-state=random:{seed} --two-state-module atc_hn \
 	+TEST={test} {args}
 
-# The home node in front of the slice, on the merged file list of both blocks
+# The home node in front of the slice, on the merged file lists of both blocks
 HN_SLC_EVENT_SIM_RUN = $(EVENT_SIM) sim --timescale 1ns/1ps -Irtl \
-	-GSET_W={setw} -f $(HN_SLC_RTL_F) -f $(CHK_F) -f $(HN_CHK_F) -f $(HN_SLC_TB_F) \
+	-GSET_W={setw} -f $(HN_SLC_RTL_F) -f $(HN_SLC_CHK_F) -f $(HN_SLC_TB_F) \
 	--top tb_hn_slc --seed {seed} --two-state=random:{seed} \
 	--two-state-module atc_hn --two-state-module atc_slc +TEST={test} {args}
 
