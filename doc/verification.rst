@@ -1121,7 +1121,9 @@ Checkers
 
 One checker is bound into each unit, and ``atc_hn_ports_chk`` into the top.
 Each is listed in ``dv/hn/checkers.f`` and runs in every test and in the unit
-benches that hold its unit.
+benches that hold its unit. The list also holds ``atc_since_reset``, the
+count of cycles since reset that ``atc_hn_pipe_chk`` shares with the slice's
+checkers.
 
 ======================  =====================================================
 Checker                 What it checks

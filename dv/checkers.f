@@ -1,3 +1,4 @@
+dv/checkers/atc_since_reset.sv
 dv/checkers/atc_data_chk.sv
 dv/checkers/atc_fe_hold_chk.sv
 dv/checkers/atc_fe_quota_chk.sv

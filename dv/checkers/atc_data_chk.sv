@@ -55,12 +55,9 @@ module atc_data_chk (
   end
 
   // Cycles since reset, up to the depth of the D pipeline
-  logic [2:0] since_reset = '0;
+  int unsigned since_reset;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) since_reset <= '0;
-    else if (since_reset != 3'd4) since_reset <= since_reset + 3'd1;
-  end
+  atc_since_reset #(.LIMIT(4)) u_since_reset (.clk, .rst_n, .cycles(since_reset));
 
   // Queue
   a_no_overflow :
@@ -113,18 +110,18 @@ module atc_data_chk (
   // Outputs against the S3 bus. A reset clears every D stage, so an output
   // also needs rst_n high in each cycle since its S3 cycle.
   a_read_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) d3_rd_valid |-> since_reset >= 3'd3 && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) d3_rd_valid |-> since_reset >= 3 && $past(
       s3_valid && s3_op == OP_READ && s3_kind == KIND_HIT, 3
   ));
 
   a_write_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) d4_wr_valid |-> since_reset == 3'd4 && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) d4_wr_valid |-> since_reset == 4 && $past(
       s3_valid && s3_op == OP_WRITE, 4
   ));
 
   a_wbb_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wbb_wr_valid |-> since_reset == 3'd4 && $past(
+      wbb_wr_valid |-> since_reset == 4 && $past(
       s3_valid && (s3_evict_dirty || (s3_op == OP_WRITE && s3_kind == KIND_BYPASS)), 4
   ));
 

@@ -60,12 +60,9 @@ module atc_learn_chk (
   localparam COUNT_W = 8;
 
   // Cycles since reset, up to the P1 to P3 distance
-  logic [1:0] since_reset = '0;
+  int unsigned since_reset;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) since_reset <= '0;
-    else if (since_reset != 2'd2) since_reset <= since_reset + 2'd1;
-  end
+  atc_since_reset #(.LIMIT(2)) u_since_reset (.clk, .rst_n, .cycles(since_reset));
 
   // Per-class state
   genvar g;
@@ -77,7 +74,7 @@ module atc_learn_chk (
 
       // One step a cycle at most, so a wrap past 0 or 1023 shows as a jump
       a_psel_step :
-      assert property (@(posedge clk) disable iff (!rst_n) since_reset != 2'd0 && !$past(
+      assert property (@(posedge clk) disable iff (!rst_n) since_reset != 0 && !$past(
           lrn_clear
       ) |-> (psel_reg[g*PSEL_W+:PSEL_W] == $past(
           psel_reg[g*PSEL_W+:PSEL_W]
@@ -156,7 +153,7 @@ module atc_learn_chk (
   // in both cycles since P1
   a_samp_no_extra :
   assert property (@(posedge clk) disable iff (!rst_n)
-      samp_p3_valid |-> since_reset == 2'd2 && $past(
+      samp_p3_valid |-> since_reset == 2 && $past(
       samp_p1_valid, 2
   ))
   else $error("sampler P3 holds an access that never entered");
@@ -185,7 +182,7 @@ module atc_learn_chk (
 
   a_clear_covers :
   assert property (@(posedge clk) disable iff (!rst_n || lrn_clear)
-    since_reset != 2'd0 && past_busy && !samp_busy |-> &cleared)
+    since_reset != 0 && past_busy && !samp_busy |-> &cleared)
   else $error("sampler clear ended with rows not written");
 
   a_clear_port_closed :

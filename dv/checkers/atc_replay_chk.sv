@@ -81,12 +81,9 @@ module atc_replay_chk #(
   assign s3_limit_reason = s3_park_reason == PARK_MSHR || s3_park_reason == PARK_WBB_CAP;
 
   // Cycles since reset, up to the grant latency
-  logic [1:0] since_reset = '0;
+  int unsigned since_reset;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) since_reset <= '0;
-    else if (since_reset != 2'(GRANT_TO_S3)) since_reset <= since_reset + 2'd1;
-  end
+  atc_since_reset #(.LIMIT(GRANT_TO_S3)) u_since_reset (.clk, .rst_n, .cycles(since_reset));
 
   // Resources reported at the last park of every entry, kept here apart
   // from the entry's own copy
@@ -197,7 +194,7 @@ module atc_replay_chk #(
 
   a_grant_reaches_s3 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset == 2'(GRANT_TO_S3) |-> s3_replay == $past(
+      since_reset == GRANT_TO_S3 |-> s3_replay == $past(
       rpq_grant_valid, GRANT_TO_S3
   ) && (!s3_replay || s3_rpq_idx == $past(
       rpq_grant_slot, GRANT_TO_S3

@@ -1,4 +1,5 @@
 +incdir+dv/hn/checkers
+dv/checkers/atc_since_reset.sv
 dv/hn/checkers/atc_hn_intake_chk.sv
 dv/hn/checkers/atc_hn_tracker_chk.sv
 dv/hn/checkers/atc_hn_pipe_chk.sv

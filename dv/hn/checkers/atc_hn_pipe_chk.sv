@@ -88,12 +88,9 @@ module atc_hn_pipe_chk #(
   end
 
   // Cycles since reset, for the init sweep and the issue latency
-  int unsigned cycles_out_of_reset;
+  int unsigned since_reset;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) cycles_out_of_reset <= 0;
-    else if (cycles_out_of_reset < SETS + 1) cycles_out_of_reset <= cycles_out_of_reset + 1;
-  end
+  atc_since_reset #(.LIMIT(SETS + 1)) u_since_reset (.clk, .rst_n, .cycles(since_reset));
 
   // BIB allocation of the last cycle, for the victim compare
   logic last_alloc_valid;
@@ -155,7 +152,7 @@ module atc_hn_pipe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) iss_ready == init_done);
 
   a_init_length :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done == (cycles_out_of_reset >= SETS));
+  assert property (@(posedge clk) disable iff (!rst_n) init_done == (since_reset >= SETS));
 
   a_no_lookup_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !s3_valid && !s2_valid_reg);
@@ -164,7 +161,7 @@ module atc_hn_pipe_chk #(
   // cycles drops it, so rst_n must have been high through all three.
   a_issue_to_s3 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cycles_out_of_reset >= ISSUE_TO_S3 |-> s3_valid == $past(
+      since_reset >= ISSUE_TO_S3 |-> s3_valid == $past(
       iss_valid && iss_ready, ISSUE_TO_S3
   ) && (!s3_valid || s3_idx == $past(
       iss_idx, ISSUE_TO_S3

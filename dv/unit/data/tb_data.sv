@@ -1,4 +1,4 @@
-// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=7 --top-module tb_data -Mdir build/data_7 -o Vtb_data rtl/atc_ram_1rw.v rtl/atc_secded_enc.v rtl/atc_secded_dec.v rtl/atc_dwq.v rtl/atc_data.v dv/checkers/atc_data_chk.sv dv/unit/data/tb_data.sv && build/data_7/Vtb_data +seed=1 +verilator+rand+reset+2
+// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=7 --top-module tb_data -Mdir build/data_7 -o Vtb_data rtl/atc_ram_1rw.v rtl/atc_secded_enc.v rtl/atc_secded_dec.v rtl/atc_dwq.v rtl/atc_data.v dv/checkers/atc_since_reset.sv dv/checkers/atc_data_chk.sv dv/unit/data/tb_data.sv && build/data_7/Vtb_data +seed=1 +verilator+rand+reset+2
 
 module tb_data #(
     parameter SET_W = 7

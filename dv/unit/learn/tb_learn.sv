@@ -1,4 +1,4 @@
-// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=10 --top-module tb_learn -Mdir build/learn_10 -o Vtb_learn rtl/atc_ram_1r1w.v rtl/atc_learn_sampler.v rtl/atc_learn_hist.v rtl/atc_learn.v dv/checkers/atc_learn_chk.sv dv/unit/learn/tb_learn.sv && build/learn_10/Vtb_learn +seed=1 +verilator+rand+reset+2
+// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=10 --top-module tb_learn -Mdir build/learn_10 -o Vtb_learn rtl/atc_ram_1r1w.v rtl/atc_learn_sampler.v rtl/atc_learn_hist.v rtl/atc_learn.v dv/checkers/atc_since_reset.sv dv/checkers/atc_learn_chk.sv dv/unit/learn/tb_learn.sv && build/learn_10/Vtb_learn +seed=1 +verilator+rand+reset+2
 
 module tb_learn #(
     parameter SET_W = 10

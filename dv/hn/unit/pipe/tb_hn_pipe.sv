@@ -1,4 +1,4 @@
-// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=2 --top-module tb_hn_pipe -Mdir build/hn_pipe_2 -o Vtb_hn_pipe rtl/atc_ram_1r1w.v rtl/atc_secded_enc.v rtl/atc_secded_dec.v rtl/atc_quota_terms.v rtl/atc_fe_quota.v rtl/atc_hn_decide.v rtl/atc_hn_pipe.v rtl/atc_hn_bib.v dv/hn/checkers/atc_hn_pipe_chk.sv dv/hn/checkers/atc_hn_bib_chk.sv dv/hn/unit/pipe/tb_hn_pipe.sv && build/hn_pipe_2/Vtb_hn_pipe +seed=1 +verilator+rand+reset+2
+// Run from the repository root: verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl -GSET_W=2 --top-module tb_hn_pipe -Mdir build/hn_pipe_2 -o Vtb_hn_pipe rtl/atc_ram_1r1w.v rtl/atc_secded_enc.v rtl/atc_secded_dec.v rtl/atc_quota_terms.v rtl/atc_fe_quota.v rtl/atc_hn_decide.v rtl/atc_hn_pipe.v rtl/atc_hn_bib.v dv/checkers/atc_since_reset.sv dv/hn/checkers/atc_hn_pipe_chk.sv dv/hn/checkers/atc_hn_bib_chk.sv dv/hn/unit/pipe/tb_hn_pipe.sv && build/hn_pipe_2/Vtb_hn_pipe +seed=1 +verilator+rand+reset+2
 
 module tb_hn_pipe #(
     parameter SET_W = 2
