@@ -221,9 +221,10 @@ Not done yet:
   protocol errors (unexpected and duplicate snoop responses, dirty data for
   a Shared line, unexpected CompAcks) are covered by ``hn_protocol_errors``.
 * Layout and equivalence checks of the home node, its gate-level run, and
-  formal proofs of its rules. The full-size home node is synthesized
-  (``make synth-hn``) and meets 2.78 ns by the estimate with 51.5 ps to
-  spare.
+  formal proofs of its rules other than the memory manager's port rules
+  (Verification plan, Formal, Home node memory manager). The full-size home
+  node is synthesized (``make synth-hn``) and meets 2.78 ns by the estimate
+  with 51.5 ps to spare.
 
 Weaknesses:
 
@@ -242,6 +243,22 @@ Weaknesses:
   reservation before it, but the time each holder keeps it depends on snoop
   responses and the slice, so no bound in cycles is stated for the general
   case. The tests measure the wait of their own patterns.
+* No liveness property of the memory manager is proved. An access is not
+  always presented when its room bit is high for two cycles in a row
+  infinitely often, because a read chosen in the second cycle of such a
+  window goes back to wait when its bit falls in the third, and another
+  read can take the first cycle every time (``c_ar_missed_twice``). Only
+  the bounded wait is proved: presentation within ``HN_TRK + 1`` cycles
+  with the room bit high and the port free, ``HN_SLOTS + 1`` for writes
+  with the W channel keeping up.
+* The memory manager's cover and ``bmc`` tasks, and the planted faults, ran
+  at 4 tracker and 2 BIB slots only. The fault that ignores the W queue's
+  room cannot show there and was found at 8 and 4 slots. The full-size
+  proof (``make formal-hn-long``) runs outside CI.
+* The memory manager proof assumes that a read and a write of one slot that
+  are live together carry the same line and class. No simulation checker
+  asserts this, though it holds whenever a slot has one slice access at a
+  time, as the specification requires.
 * The home node testbench is compiled without C++ optimization, to keep its
   two builds short in CI. Its tests run about three times slower for it.
   The testbench of the home node in front of the slice is compiled the

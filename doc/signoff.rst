@@ -404,6 +404,14 @@ back end left free. It is bounded. Its properties, its back-end contract and
 the simulation checker that asserts both are described in the Verification
 plan, section Formal.
 
+Home node memory manager
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hn_memif.sby`` proves the port rules of the home node's memory manager by
+k-induction at 4 tracker and 2 BIB slots, at 8 and 4, and at full size. Its
+properties, assumptions, cover statements and planted faults are described
+in the Verification plan, section Formal.
+
 Lines in ways and MSHRs
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -945,6 +945,194 @@ for an MSHR or bypass. ``random_multi.few_ids`` in the event simulator
 failed ``pe_wr_d4_due``, ``pe_wr_bdone_due``, ``pe_wr_pass`` and
 ``a_ports_drained``, beside the order and issue checks of the front end.
 
+Home node memory manager
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hn_memif.sby`` proves the port rules of the Home node interface
+specification, section Manager port, and of the Home node microarchitecture,
+section Memory manager, on ``atc_hn_memif`` alone. The formal top
+(``atc_hn_memif_fv``) drives the tracker and BIB request ports and the
+slice's side of the AXI port from free inputs, held only by the assumptions
+below. The data buffer is replaced by a registered read whose line is the
+number of the slot read, so every W beat names the write it carries.
+
+The manager takes its sizes from the shared constants, so the script
+narrows a copy before it reads the RTL, as for the port answers. At every
+size the tracker slots come first and the BIB slots after them, and the top
+bit of the slot number marks a BIB slot. The classes
+(16), the 39-bit line addresses and the four places of the W queue keep
+their full sizes.
+
+==============  =====================  ========  ===============================
+Task            Slots (tracker + BIB)  Slot ID   Run
+==============  =====================  ========  ===============================
+``prove``       4 + 2                  3 bits    k-induction, depth 3, CI
+``prove_wide``  8 + 4                  4 bits    k-induction, depth 3, CI
+``prove_full``  64 + 16 (full size)    7 bits    k-induction, depth 3, outside CI
+``bmc``         4 + 2                  3 bits    port properties without the
+                                                 lemmas, depth 12, outside CI
+``cover``       4 + 2                  3 bits    cover statements, depth 12, CI
+==============  =====================  ========  ===============================
+
+The proof keeps a ghost of every slot. Its read and its write are each
+free, waiting (taken from the tracker or the BIB and not yet presented),
+shown (presented, not yet taken by the slice) or out (taken, no R or B
+yet), and the ghost holds the line and class each request came with. A
+second ghost lists the writes in the order of their first AW, until their W
+beat is taken. A first presentation is an AR or AW with its valid high that
+was not presented and refused in the cycle before.
+
+=========================  =================================================
+Property                   Meaning
+=========================  =================================================
+``a_quiet_ready``          While ``rst_n`` or ``init_done`` is low, the three
+                           request readies, RREADY and BREADY are low
+``a_quiet_valid``          ARVALID, AWVALID and WVALID are low from the first
+                           clock edge in reset until ``init_done`` is high
+``a_ar_room``,             A first presentation has the room bit of the class
+``a_aw_room``              in its AxUSER high
+``a_ar_stable``,           An AR or AW that was refused is presented again in
+``a_aw_stable``            the next cycle with the same ID, address and user
+``a_ar_once``,             A first presentation is of a waiting access of its
+``a_aw_once``              slot, with the address ``{line, slice_id, 0}`` and
+                           the class of the request
+``a_ar_hs_once``,          A handshake on AR or AW takes a waiting or shown
+``a_aw_hs_once``           access, never one already taken
+``a_ar_wait``,             The bounded wait below
+``a_aw_wait``
+``a_w_order``              While WVALID is high, some write has had its first
+                           AW without its W beat, and the beat carries the
+                           line of the oldest such write
+``a_w_stable``             A refused W beat is presented again with the same
+                           line
+``a_w_backlog``            At most six writes wait for their W beat (the four
+                           queue places and the two stages of the W output)
+=========================  =================================================
+
+Together, ``a_ar_once`` and ``a_ar_stable`` mean that every read taken from
+the tracker is presented at most once and taken by the slice at most once.
+The same holds for writes. ``a_w_order`` gives the AW order of W beats that
+the Manager port section asks for, and it still allows a W beat before its
+AW handshake.
+
+We first meant to prove that every access is eventually presented when the
+room bits are high for two cycles in a row infinitely often and the slice
+answers every access. That does not hold, and no liveness property is
+proved. The manager chooses by the room bits of one cycle and presents in
+the next, so a read must be chosen in the first cycle of the pair. If
+another waiting read comes first in the round-robin order in that cycle,
+ours is chosen in the second cycle and put back when its bit falls in the
+third. ``c_ar_missed_twice`` shows one read missing two such windows while
+the reads of other slots go out, and this can repeat for as long as other
+slots keep reads waiting.
+
+What is proved instead is a bound. A waiting read whose class has its room
+bit high and whose AR port is free (ARVALID low or ARREADY high) in each of
+``HN_TRK + 1`` consecutive cycles is presented in one of them.
+``a_ar_wait`` counts such cycles for each slot and allows at most
+``HN_TRK``. A write is presented within ``HN_SLOTS + 1`` such cycles,
+provided that in each of them at most two writes wait for their W beat,
+because the manager stops choosing writes while its W queue is full. An
+environment that offers such a stretch infinitely often therefore gets
+every access presented. At most 4 such cycles pass without a presentation
+for a read and 6 for a write at the narrow size, and 64 and 80 at full
+size. ``c_ar_wait_bound`` and ``c_aw_wait_bound`` show that the narrow
+bounds are reached.
+
+=====================  ======================================================
+Assumption             Meaning
+=====================  ======================================================
+Reset and sweep        The first cycle is in reset. ``init_done`` is low
+                       after a cycle in reset, and once high it stays high
+                       until the next reset, as the filter sweep's flag
+                       does. ``slice_id`` is constant.
+``e_ar_slot``,         A read is requested only for a tracker slot without
+``e_trk_aw_slot``,     a read in the ghost, and a write only for a tracker
+``e_bib_aw_slot``      or BIB slot without a write
+``e_ar_line``,         A read and a write of one slot that are live together
+``e_trk_aw_line``,     carry the same line and class. The specification
+``e_same_slot``        allows one slice access a slot, which makes this hold
+                       trivially, and the proof allows both at once.
+``e_r_slot``           An R handshake only for a read that is out
+``e_b_slot``           A B handshake only for a write that is out and whose
+                       W beat was taken
+=====================  ======================================================
+
+Everything else is free in every cycle: the room bits, ARREADY, AWREADY,
+WREADY, RVALID, BVALID and the response codes.
+
+The induction closes at depth 3 with lemmas (``l_*``) that tie the slot
+table, the output registers, the round-robin pointers, the W queue and the
+two W stages to the ghost by hierarchical reference. The lemmas are proved
+along with the properties. The ``bmc`` task checks the port properties
+without them, from reset.
+
+=======================  ====================================================
+Cover                    State reached
+=======================  ====================================================
+``c_ar_room_lost``,      A presented AR or AW stays while its room bit is low
+``c_aw_room_lost``
+``c_ar_back``,           A chosen access whose room bit fell goes back to
+``c_aw_back``            wait
+``c_w_before_aw``        A W beat is taken while its AW is presented and not
+                         yet taken
+``c_w_queue_full``       The W queue holds four writes
+``c_bib_turn``           A BIB write goes straight out while a tracker write
+                         with room arrives in the same cycle
+``c_ar_wait_bound``,     A read waits 4 cycles and a write 6 under the bound
+``c_aw_wait_bound``      above
+``c_ar_missed_twice``    A read misses two two-cycle windows of its room bit
+=======================  ====================================================
+
+The cover task reaches all of them, at steps 4 to 10.
+
+To see that each property can fail, we planted one fault per property in a
+scratch copy of ``atc_hn_memif.v``, which was not kept. Every faulty copy
+failed ``prove`` (a counterexample from reset for the two quiet faults, an
+induction step that does not close for the others) and gave a
+counterexample from reset in ``bmc``:
+
+==========================================================  =================  ====
+Fault                                                       ``bmc`` fails      Step
+==========================================================  =================  ====
+ARVALID not gated by the room bit                           ``a_ar_room``      4
+AWVALID not gated by the room bit                           ``a_aw_room``      4
+ARVALID gated by the room bit also after the first cycle    ``a_ar_stable``    5
+AWVALID gated by the room bit also after the first cycle    ``a_aw_stable``    5
+Requests, RREADY and BREADY taken without ``init_done``     ``a_quiet_ready``  2
+AR output register not cleared in reset                     ``a_quiet_valid``  2
+Chosen read left waiting in the table                       ``a_ar_once``      6
+Chosen write left waiting in the table                      ``a_aw_once``      6
+AR output reloaded only when ARVALID is low                 ``a_ar_hs_once``   5
+AW output reloaded only when AWVALID is low                 ``a_aw_once``      5
+AR round-robin pointer never moves                          ``a_ar_wait``      10
+AW round-robin pointer never moves                          ``a_aw_wait``      11
+W queue read at its newest entry                            ``a_w_order``      9
+W data taken from the buffer register even when held        ``a_w_stable``     6
+W queue room ignored                                        see below
+==========================================================  =================  ====
+
+The fault that ignores the W queue's room cannot show at 4 + 2 slots,
+because six write slots never make more than six writes wait. ``prove``
+failed on it in the induction step, and ``prove_wide`` with its base case
+raised to depth 14 found ``a_w_backlog`` failing at step 11.
+
+``make formal-hn`` runs ``prove``, ``prove_wide`` and ``cover``. On two
+cores (``taskset -c 0,1``) of a machine shared with other jobs it took 28 s
+at a light load and 57 s at a heavy one, so the three tasks are part of
+``make formal``. ``make formal-hn-long`` runs ``prove_full`` and ``bmc``
+outside CI. On one core of the same machine ``prove_full`` took 4.4 to 6.3
+minutes, almost all of it in the last induction step, and ``bmc`` took 19
+to 31 s.
+
+The proof covers the port rules only. The fixed burst attributes, the
+strobes and line bits of the W beat, the R data path, ``rd_done``,
+``wr_done``, the error ports and ``idle`` are checked by the bound checker
+``atc_hn_memif_chk`` in simulation and not here. The assumptions are not
+asserted in simulation as a whole: the checker asserts that a slot is free
+when it is requested and that R and B name a slot that is out, but not the
+same line and class of a read and a write of one slot.
+
 Not covered here
 ----------------
 
@@ -1717,7 +1905,8 @@ Not verified yet
 * Some cover points of the home node are not reached by any test yet. They
   are listed in Sign-off, section Home node results, with the case that
   would reach each.
-* There are no formal proofs of the home node.
+* Of the home node only the memory manager's port rules are proved
+  (Formal, Home node memory manager).
 * In ``tb_hn`` a memory model stands behind the home node. The two blocks
   are tested together in ``tb_hn_slc`` (see Home node in front of the
   slice).

@@ -15,8 +15,8 @@ The repository also holds a second block, the snoop-filter home node
 (`atc_hn`), which sits in front of a slice as the point of coherence for 16
 caching cores with MESI caches and 16 non-caching requesters. Every feature of
 its specification is built and tested, with the slice behind it in a test
-as well; its layout, equivalence checks and proofs are not done yet (see
-"Home node" below).
+as well. Its layout and equivalence checks are not done yet, and of its
+units only the memory manager has proofs (see "Home node" below).
 
 ```
         s_axi (512b, class on AxUSER)   room bits              s_apb
@@ -79,7 +79,9 @@ CI.
 | `make unit` | the unit testbenches of `dv/unit`, built and run in Verilator (outside CI) |
 | `make elab` | elaboration checks for latches, loops and undriven or multiply driven nets, on the slice and the home node |
 | `make coverage` | line and branch coverage of the slice and of the home node over their test lists, and each block's cover points (`make coverage-slice` and `make coverage-hn` for one block) |
-| `make formal` | the SymbiYosys proofs of `dv/formal` |
+| `make formal` | the SymbiYosys proofs of `dv/formal`, the home node's included |
+| `make formal-hn` | the proofs of the home node's memory manager alone (also part of `make formal`) |
+| `make formal-hn-long` | the full-size proof of the home node's memory manager and a bounded run of its port properties (outside CI) |
 | `make mutants` | the drawn one-line faults of `dv/mutants/mutants.tsv`, each run against its test |
 | `make model` | the two Murphi models of the ordering rules (outside CI) |
 | `make synth` | synthesis of the full-size slice at the ASAP7 slow corner (outside CI) |
@@ -136,7 +138,8 @@ are in `sw/atc_hn_regs.h`.
 | Tests with the real slice behind the home node | done (`make test-hn-slc`) |
 | Synthesis of the full-size home node | done |
 | Line, branch and cover point coverage of the home node | done (`make coverage`) |
-| Layout, equivalence, gate-level run and proofs of the home node | not done |
+| Proofs of the memory manager's port rules | done (`make formal`) |
+| Layout, equivalence, gate-level run and proofs of the other units | not done |
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -149,6 +152,7 @@ are in `sw/atc_hn_regs.h`.
 | Worst setup slack before buffering, same run | | -369.1 ps (slice write room bits through the write slot pick to the AW address register) | `make synth-hn` |
 | Cells and area, full size | | 378,702 cells (75,063 registers, 304 register file macros), 126,155 um2 (69,714 um2 of it macros) | `make synth-hn` |
 | Home node RTL line and branch coverage over its test list (`SET_W` 2) | at least 90%, every cover point | 100.0% lines, 99.7% branches (732 of 732, 305 of 306), every cover point | `make coverage` |
+| Formal proofs of the memory manager's port rules | pass | room bit at the first presentation, AR, AW and W held until taken, quiet in reset and during the sweep, each access presented and taken at most once, presented within `HN_TRK` + 1 cycles of room and a free port (`HN_SLOTS` + 1 for writes), W in AW order. Unbounded at 4 + 2 and 8 + 4 slots, and at full size outside CI | `make formal` (`make formal-hn`), `make formal-hn-long` |
 
 The test figures were measured on the two-bit filter build (`SET_W` 2), in
 Verilator and in the event simulator. As for the slice, the slack to quote
@@ -201,8 +205,8 @@ The register maps for software are `sw/atc_slc_regs.h` and
 | Routed netlist equal to its RTL | every routed unit | 11 of 11 proved | `make pnr` (`make equiv`) |
 | `smoke` on the synthesized 128 KiB slice from unknown state, control outputs known after reset | passes | passes, no unknown control output in 1,193 cycles | `make pnr` (`make gls`) |
 
-`make synth`, `make synth-hn`, `make pnr`, `make unit`, `make test-long` and the Murphi
-models run outside CI.
+`make synth`, `make synth-hn`, `make pnr`, `make unit`, `make test-long`,
+`make formal-hn-long` and the Murphi models run outside CI.
 The last `bash .ci/run` in a clean clone with an empty HOME passed in 55
 minutes on six cores (`taskset -c 2-7`) at commit c02df3c, with the RTL and tests
 that land here; only documents, tool log excerpts and a comment in a test
