@@ -247,7 +247,7 @@ Weaknesses:
   always presented when its room bit is high for two cycles in a row
   infinitely often, because a read chosen in the second cycle of such a
   window goes back to wait when its bit falls in the third, and another
-  read can take the first cycle every time (``c_ar_missed_twice``). Only
+  read can take the first cycle every time (``c_ar_missed_thrice``). Only
   the bounded wait is proved: presentation within ``HN_TRK + 1`` cycles
   with the room bit high and the port free, ``HN_SLOTS + 1`` for writes
   with the W channel keeping up.

@@ -971,7 +971,7 @@ Task            Slots (tracker + BIB)  Slot ID   Run
 ``prove_full``  64 + 16 (full size)    7 bits    k-induction, depth 3, outside CI
 ``bmc``         4 + 2                  3 bits    port properties without the
                                                  lemmas, depth 12, outside CI
-``cover``       4 + 2                  3 bits    cover statements, depth 12, CI
+``cover``       4 + 2                  3 bits    cover statements, depth 14, CI
 ==============  =====================  ========  ===============================
 
 The proof keeps a ghost of every slot. Its read and its write are each
@@ -1022,7 +1022,7 @@ proved. The manager chooses by the room bits of one cycle and presents in
 the next, so a read must be chosen in the first cycle of the pair. If
 another waiting read comes first in the round-robin order in that cycle,
 ours is chosen in the second cycle and put back when its bit falls in the
-third. ``c_ar_missed_twice`` shows one read missing two such windows while
+third. ``c_ar_missed_thrice`` shows one read missing three such windows while
 the reads of other slots go out, and this can repeat for as long as other
 slots keep reads waiting.
 
@@ -1081,10 +1081,11 @@ Cover                    State reached
                          with room arrives in the same cycle
 ``c_ar_wait_bound``,     A read waits 4 cycles and a write 6 under the bound
 ``c_aw_wait_bound``      above
-``c_ar_missed_twice``    A read misses two two-cycle windows of its room bit
+``c_ar_missed_thrice``   A read misses three two-cycle windows of its room
+                         bit
 =======================  ====================================================
 
-The cover task reaches all of them, at steps 4 to 10.
+The cover task reaches all of them, at steps 4 to 13.
 
 To see that each property can fail, we planted one fault per property in a
 scratch copy of ``atc_hn_memif.v``, which was not kept. Every faulty copy
@@ -1118,12 +1119,12 @@ failed on it in the induction step, and ``prove_wide`` with its base case
 raised to depth 14 found ``a_w_backlog`` failing at step 11.
 
 ``make formal-hn`` runs ``prove``, ``prove_wide`` and ``cover``. On two
-cores (``taskset -c 0,1``) of a machine shared with other jobs it took 28 s
-at a light load and 57 s at a heavy one, so the three tasks are part of
-``make formal``. ``make formal-hn-long`` runs ``prove_full`` and ``bmc``
-outside CI. On one core of the same machine ``prove_full`` took 4.4 to 6.3
-minutes, almost all of it in the last induction step, and ``bmc`` took 19
-to 31 s.
+cores (``taskset -c 0,1``) of a machine shared with other jobs it took
+39 s, and 57 s for a slightly smaller version under a heavier load, so the
+three tasks are part of ``make formal``. ``make formal-hn-long`` runs
+``prove_full`` and ``bmc`` outside CI. On one core of the same machine
+``prove_full`` took 4.4 to 6.3 minutes, almost all of it in the last
+induction step, and ``bmc`` took 19 to 31 s.
 
 The proof covers the port rules only. The fixed burst attributes, the
 strobes and line bits of the W beat, the R data path, ``rd_done``,

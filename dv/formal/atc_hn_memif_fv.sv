@@ -471,7 +471,7 @@ module atc_hn_memif_fv (
       c_w_before_aw: cover (w_hs && wr_state[w_order[0]] == SHOWN);
       c_ar_wait_bound: cover (ar_starve[2] == 8'(HN_TRK));
       c_aw_wait_bound: cover (aw_starve[5] == 8'(HN_SLOTS));
-      c_ar_missed_twice: cover (ar_missed[1] == 2'd2 && rd_state[1] == WAITING);
+      c_ar_missed_thrice: cover (ar_missed[1] == 2'd3 && rd_state[1] == WAITING);
       c_w_queue_full: cover (u_memif.wq_count_reg == 3'(W_QUEUE));
       c_bib_turn: cover (u_memif.aw_bypass_bib && trk_aw_fire && m_axi_awroom[trk_aw_cls]);
     end

@@ -14,7 +14,7 @@ induct: depth 3
 bmc: mode bmc
 bmc: depth 12
 cover: mode cover
-cover: depth 12
+cover: depth 14
 timeout 900
 
 [engines]
