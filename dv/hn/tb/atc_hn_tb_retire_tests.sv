@@ -59,15 +59,16 @@ package atc_hn_tb_retire_tests_pkg;
       end
     endfunction
 
-    // The retire cycle by the rule: each event counts from the cycle after its
-    // handshake, the CompAck from the second cycle after it, and the
-    // transaction retires in the first cycle in which all have counted
+    // The retire cycle by the rule: an R, a B or the completion counts from the
+    // cycle after its handshake, the CompAck from the second cycle after it and
+    // the last snoop response from the third, and the transaction retires in
+    // the first cycle in which all have counted
     function longint expected_retire(int home_id, longint since);
       due_cycle = -1;
       last_event = "none";
       foreach (env.srsp_log[i])
         if (env.srsp_log[i].id == home_id && env.srsp_log[i].cycle >= since)
-          count_event(env.srsp_log[i].cycle + 1, "snoop response");
+          count_event(env.srsp_log[i].cycle + 3, "snoop response");
       foreach (env.r_log[i])
         if (env.r_log[i].addr == 48'(home_id) && env.r_log[i].cycle >= since)
           count_event(env.r_log[i].cycle + 1, "R");
