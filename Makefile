@@ -107,9 +107,13 @@ $(BUILD)/vl_%/Vtb_slc: $(shell cat $(RTL_F) $(CHK_F) $(TB_F) 2>/dev/null | grep 
 	  --top-module tb_slc -Mdir $(BUILD)/vl_$* -o Vtb_slc > $(BUILD)/vl_$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/vl_$*/build.log; exit 1; }
 
-test-verilator: $(BUILD)/vl_7/Vtb_slc $(BUILD)/vl_10/Vtb_slc
+# Tests of a build that coverage measures run on its coverage binary, and the
+# coverage step merges the data they leave (dv/coverage/coverage.mk)
+test-verilator: $(foreach w,$(COV_BUILDS),$(COV_DIR)/slice/vl_$(w)/Vtb_slc) \
+	$(foreach w,$(filter-out $(COV_BUILDS),$(BUILDS)),$(BUILD)/vl_$(w)/Vtb_slc)
 	$(PYTHON) dv/run_tests.py --label verilator --list $(TEST_LIST) --known $(KNOWN) \
-	  --logdir $(BUILD)/logs_vl --jobs $(JOBS) -- \
+	  --logdir $(BUILD)/logs_vl --jobs $(JOBS) $(COV_SLICE_RUN_OPTS) \
+	  $(foreach w,$(COV_BUILDS),--build-command '$(w)=$(COV_SLICE_RUN)') -- \
 	  '$(BUILD)/vl_{setw}/Vtb_slc +TEST={test} {args} +verilator+seed+{seed} +verilator+rand+reset+2'
 
 # The slice tests of EVENT_LONG run in Verilator only in CI, and in the
@@ -156,9 +160,11 @@ $(BUILD)/vl_hn_%/Vtb_hn: $(shell cat $(HN_RTL_F) $(HN_CHK_F) $(HN_TB_F) 2>/dev/n
 	  --top-module tb_hn -Mdir $(BUILD)/vl_hn_$* -o Vtb_hn > $(BUILD)/vl_hn_$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/vl_hn_$*/build.log; exit 1; }
 
-test-hn-verilator: check-hn-list $(foreach w,$(HN_TEST_SETW),$(BUILD)/vl_hn_$(w)/Vtb_hn)
+test-hn-verilator: check-hn-list $(foreach w,$(COV_HN_BUILDS),$(COV_DIR)/hn/vl_$(w)/Vtb_hn) \
+	$(foreach w,$(filter-out $(COV_HN_BUILDS),$(HN_TEST_SETW)),$(BUILD)/vl_hn_$(w)/Vtb_hn)
 	$(PYTHON) dv/run_tests.py --label hn-verilator --list $(HN_TEST_LIST) --known $(KNOWN) \
-	  --default-setw $(HN_DEFAULT_SETW) --logdir $(BUILD)/logs_hn_vl --jobs $(JOBS) -- \
+	  --default-setw $(HN_DEFAULT_SETW) --logdir $(BUILD)/logs_hn_vl --jobs $(JOBS) \
+	  $(COV_HN_RUN_OPTS) $(foreach w,$(COV_HN_BUILDS),--build-command '$(w)=$(COV_HN_RUN)') -- \
 	  '$(BUILD)/vl_hn_{setw}/Vtb_hn +TEST={test} {args} +verilator+seed+{seed} +verilator+rand+reset+2'
 
 test-hn-event: check-hn-list

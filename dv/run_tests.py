@@ -2,6 +2,8 @@
 """Run the tests of a list with one simulator command and summarize them."""
 
 import argparse
+import hashlib
+import json
 import os
 import re
 import shlex
@@ -42,6 +44,26 @@ def read_known(path):
     return known
 
 
+def digest(path):
+    sha = hashlib.sha256()
+    with open(path, "rb") as handle:
+        for block in iter(lambda: handle.read(1 << 20), b""):
+            sha.update(block)
+    return sha.hexdigest()
+
+
+def parse_build_commands(items):
+    """SETW=COMMAND pairs, for builds that run with their own command."""
+    commands = {}
+    for item in items:
+        setw, sep, command = item.partition("=")
+        if not sep or not setw or not command.strip():
+            raise ValueError(f"--build-command needs SETW=COMMAND, not {item!r}")
+        for one in re.split(r"[\s,]+", setw.strip()):
+            commands[one] = command.strip()
+    return commands
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", required=True)
@@ -55,10 +77,27 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--default-setw", default="7",
                         help="SET_W build of a test without @N")
+    parser.add_argument("--build-command", action="append", default=[],
+                        help="SETW=COMMAND: tests of these builds run with COMMAND")
+    parser.add_argument("--data-dir", default="",
+                        help="folder of the files that {data} names, one per test")
+    parser.add_argument("--record", default="",
+                        help="JSON file of what each test ran and wrote, for a later step")
     parser.add_argument("command", nargs=argparse.REMAINDER,
-                        help="command; {test} {args} {seed} {setw} {log} are replaced")
+                        help="command; {test} {args} {seed} {setw} {log} {data} are replaced")
     opts = parser.parse_args()
     template = " ".join(opts.command).lstrip("- ")
+    try:
+        build_commands = parse_build_commands(opts.build_command)
+    except ValueError as error:
+        print(f"{opts.label}: FAILED: {error}")
+        return 1
+    if not opts.data_dir and any("{data}" in t for t in [template, *build_commands.values()]):
+        print(f"{opts.label}: FAILED: a command writes {{data}} but no --data-dir is given")
+        return 1
+    # A record left by an earlier run must not outlive this one
+    if opts.record and os.path.exists(opts.record):
+        os.remove(opts.record)
     if not os.path.isfile(opts.list):
         print(f"{opts.label}: FAILED: test list {opts.list} not found")
         return 1
@@ -73,12 +112,16 @@ def main():
         tests = [t for t in tests if t not in skipped]
     known = read_known(opts.known)
     os.makedirs(opts.logdir, exist_ok=True)
+    if opts.data_dir:
+        os.makedirs(opts.data_dir, exist_ok=True)
     if not tests:
         print(f"{opts.label}: FAILED: no tests selected from {opts.list}")
         return 1
 
     running = []
     results = {}
+    records = {}
+    programs = {}
     pending = list(tests)
     began = time.time()
 
@@ -93,10 +136,22 @@ def main():
             if word.startswith("+SEED="):
                 seed = word.split("=", 1)[1]
             plusargs.append(word)
-        args = plusargs
         log = os.path.join(opts.logdir, f"{name}.log")
-        command = template.format(test=name, args=" ".join(args), seed=seed,
-                                   setw=setw, log=log)
+        chosen = build_commands.get(setw, template)
+        data = os.path.join(opts.data_dir, f"{name}.dat") if "{data}" in chosen else ""
+        if data and os.path.exists(data):
+            os.remove(data)
+        command = chosen.format(test=name, args=" ".join(plusargs), seed=seed,
+                                setw=setw, log=log, data=data)
+
+        # The program is the first word, fingerprinted once per run
+        program = shlex.split(command)[0]
+        if program not in programs:
+            programs[program] = digest(program) if os.path.isfile(program) else None
+        records[name] = {"name": name, "args": list(args), "setw": setw, "template": chosen,
+                         "command": command, "program": program,
+                         "program_sha256": programs[program], "data": data, "log": log}
+
         handle = open(log, "w")
         handle.write(f"# {command}\n")
         handle.flush()
@@ -123,8 +178,20 @@ def main():
             passed = (code == 0 and f"TEST {name} PASSED" in text
                       and "ERROR" not in text.replace("ERRORS: 0", ""))
             results[name] = (passed, code, time.time() - start, log)
+            entry = records[name]
+            entry.update(exit=code, passed=passed, seconds=round(time.time() - start, 1))
+            if entry["data"]:
+                entry["data_sha256"] = (digest(entry["data"]) if os.path.isfile(entry["data"])
+                                        else None)
         running = still
         time.sleep(0.2)
+
+    if opts.record:
+        os.makedirs(os.path.dirname(opts.record) or ".", exist_ok=True)
+        with open(opts.record + ".tmp", "w") as handle:
+            json.dump({"list": opts.list, "default_setw": opts.default_setw,
+                       "tests": [records[name] for name, _ in tests]}, handle, indent=1)
+        os.replace(opts.record + ".tmp", opts.record)
 
     n_pass = n_fail = n_known = 0
     for name, _ in tests:

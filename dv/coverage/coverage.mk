@@ -2,6 +2,11 @@
 # test plan's cover points, for the slice and the home node. Included from the
 # top-level Makefile. Each block is built, run and reported on its own, so
 # make -j2 coverage runs the two side by side.
+#
+# make test runs the tests of the measured builds on the coverage binaries and
+# records what ran. The coverage targets merge that data when the record
+# matches the list, the binary and the data files as they are now, and run the
+# tests again otherwise.
 
 VERILATOR ?= verilator
 PYTHON ?= python3
@@ -43,6 +48,14 @@ COV_HN_F := dv/coverage/cover_hn.f
 COV_HN_SRCS := $(shell cat $(HN_RTL_F) $(HN_CHK_F) $(COV_HN_F) $(HN_TB_F) 2>/dev/null | grep -v '^[-+#]') \
 	$(wildcard rtl/*.vh dv/hn/model/*.sv dv/hn/tb/*.svh dv/hn/tb/*.sv)
 
+# Test command of a coverage binary, shared by make test and the coverage run
+COV_RUN_ARGS := +TEST={test} {args} +verilator+seed+{seed} +verilator+rand+reset+2 \
+	+verilator+coverage+file+{data}
+COV_SLICE_RUN := $(COV_DIR)/slice/vl_{setw}/Vtb_slc $(COV_RUN_ARGS)
+COV_HN_RUN := $(COV_DIR)/hn/vl_{setw}/Vtb_hn $(COV_RUN_ARGS)
+COV_SLICE_RUN_OPTS = --data-dir $(COV_DIR)/slice/data --record $(COV_DIR)/slice/run.json
+COV_HN_RUN_OPTS = --data-dir $(COV_DIR)/hn/data --record $(COV_DIR)/hn/run.json
+
 .PHONY: coverage coverage-slice coverage-hn
 
 # A block that fails must not stop the other's run, so both go to a make -k
@@ -56,7 +69,7 @@ $(COV_DIR)/slice/vl_%/Vtb_slc: $(COV_SRCS)
 	  --top-module tb_slc -Mdir $(@D) -o Vtb_slc > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
-$(COV_DIR)/hn/vl_%/Vtb_hn: $(COV_HN_SRCS)
+$(COV_DIR)/hn/vl_%/Vtb_hn: $(COV_HN_SRCS) | check-hn-list
 	@mkdir -p $(@D)
 	$(VERILATOR) $(COV_VL_FLAGS) -Idv/hn/model -Idv/hn/tb \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -GSET_W=$* \
@@ -68,11 +81,11 @@ coverage-slice: $(foreach w,$(COV_BUILDS),$(COV_DIR)/slice/vl_$(w)/Vtb_slc)
 	$(PYTHON) dv/coverage/run.py --block slice --list $(TEST_LIST) --known $(KNOWN) \
 	  --rtl-f $(RTL_F) --count 'rtl/*.v' --skip 'rtl/atc_hn*.v' --cover-source atc_cover.sv \
 	  --exclusions $(COV_EXCLUSIONS) --out $(COV_DIR)/slice --jobs $(JOBS) --min $(COV_MIN) \
-	  --builds '$(strip $(COV_BUILDS))' --sim '$(COV_DIR)/slice/vl_{setw}/Vtb_slc'
+	  --builds '$(strip $(COV_BUILDS))' $(COV_SLICE_RUN_OPTS) --command '$(COV_SLICE_RUN)'
 
 coverage-hn: $(foreach w,$(COV_HN_BUILDS),$(COV_DIR)/hn/vl_$(w)/Vtb_hn)
 	$(PYTHON) dv/coverage/run.py --block hn --list $(HN_TEST_LIST) --known $(KNOWN) \
 	  --rtl-f $(HN_RTL_F) --count 'rtl/atc_hn*.v' --cover-source atc_hn_cover.sv \
 	  --exclusions $(COV_EXCLUSIONS) --out $(COV_DIR)/hn --jobs $(JOBS) --min $(COV_MIN) \
 	  --builds '$(strip $(COV_HN_BUILDS))' --default-setw $(HN_DEFAULT_SETW) \
-	  --sim '$(COV_DIR)/hn/vl_{setw}/Vtb_hn'
+	  $(COV_HN_RUN_OPTS) --command '$(COV_HN_RUN)'

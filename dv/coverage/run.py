@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Run a block's test list with coverage on, merge the data and check the targets."""
+"""Merge a block's coverage data over its test list and check the targets."""
 
 import argparse
 import collections
 import fnmatch
 import glob
+import json
 import os
 import re
 import subprocess
@@ -13,6 +14,8 @@ import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 RUNNER = os.path.join(HERE, "..", "run_tests.py")
+sys.path.insert(0, os.path.join(HERE, ".."))
+from run_tests import digest, read_known, read_list, setw_of  # noqa: E402
 
 
 def read_points(path):
@@ -115,6 +118,47 @@ def line_ranges(lines):
     return ",".join(str(a) if a == b else f"{a}-{b}" for a, b in pieces)
 
 
+def recorded_tests(record_path, tests, template, data_dir, default_setw):
+    """Entries of a finished test run that match the list, the command and the
+    binary as it is now, with data files unchanged since the run. Returns
+    (entries, None), or (None, reason) when the run cannot be used."""
+    if not os.path.isfile(record_path):
+        return None, "no record of a test run"
+    try:
+        with open(record_path) as handle:
+            entries = {entry["name"]: entry for entry in json.load(handle)["tests"]}
+    except (ValueError, KeyError, TypeError) as error:
+        return None, f"unreadable record ({error})"
+    chosen = []
+    programs = {}
+    for name, words in tests:
+        entry = entries.get(name)
+        if entry is None:
+            return None, f"{name} did not run"
+        try:
+            if entry["args"] != words or entry["setw"] != setw_of(words, default_setw):
+                return None, f"{name} ran with other arguments"
+            if entry["template"] != template:
+                return None, f"{name} ran with another command"
+            data = os.path.join(data_dir, f"{name}.dat")
+            if os.path.abspath(entry["data"]) != os.path.abspath(data):
+                return None, f"{name} wrote its data elsewhere"
+            program = entry["program"]
+            if program not in programs:
+                programs[program] = digest(program) if os.path.isfile(program) else None
+            if programs[program] is None or programs[program] != entry["program_sha256"]:
+                return None, f"{program} is not the binary that ran {name}"
+            now = digest(data) if os.path.isfile(data) else None
+            if now != entry["data_sha256"]:
+                return None, f"{data} changed after {name} ran"
+            if not isinstance(entry["passed"], bool):
+                return None, f"record of {name} has no result"
+        except KeyError as error:
+            return None, f"record of {name} has no {error}"
+        chosen.append(entry)
+    return chosen, None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--block", required=True, help="name in the output")
@@ -131,39 +175,71 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--min", type=float, default=90.0)
-    parser.add_argument("--sim", required=True, help="simulator binary, {setw} replaced")
+    parser.add_argument("--command", required=True,
+                        help="test command of the coverage binary, as the test runner takes it")
+    parser.add_argument("--data-dir", required=True, help="folder of the per-test data files")
+    parser.add_argument("--record", required=True, help="record of the run that wrote the data")
     parser.add_argument("--builds", default="", help="SET_W builds to run, all when empty")
     parser.add_argument("--default-setw", default="7", help="SET_W build of a test without @N")
-    parser.add_argument("--no-run", action="store_true", help="only merge existing data")
+    parser.add_argument("--no-run", action="store_true",
+                        help="only merge the data of an earlier run, and fail without one")
     opts = parser.parse_args()
 
     began = time.time()
-    data_dir = os.path.join(opts.out, "data")
-    os.makedirs(data_dir, exist_ok=True)
     problems = []
     report = []
 
     def say(text=""):
         report.append(text)
 
-    # Tests
-    if not opts.no_run:
-        for old in glob.glob(os.path.join(data_dir, "*.dat")):
+    tests = read_list(opts.list)
+    if opts.builds:
+        builds = set(re.split(r"[\s,]+", opts.builds.strip()))
+        tests = [t for t in tests if setw_of(t[1], opts.default_setw) in builds]
+    if not tests:
+        print(f"coverage {opts.block}: FAILED: no tests of builds {opts.builds} in {opts.list}")
+        return 1
+
+    # Tests. The data of a run by the test target is taken when that run
+    # covered the whole list on the binary as it is now, else the list runs here.
+    entries, stale = recorded_tests(opts.record, tests, opts.command, opts.data_dir,
+                                    opts.default_setw)
+    if entries is not None:
+        say(f"coverage {opts.block}: data of {len(entries)} tests from the run recorded in "
+            f"{opts.record}, checked against the current list, binary and data files")
+    elif opts.no_run:
+        print(f"coverage {opts.block}: FAILED: no data to merge: {stale}")
+        return 1
+    else:
+        say(f"coverage {opts.block}: running the tests, because the earlier data is not usable: "
+            f"{stale}")
+        for old in glob.glob(os.path.join(opts.data_dir, "*.dat")):
             os.remove(old)
-        command = (f"{opts.sim} +TEST={{test}} {{args}} +verilator+seed+{{seed}} "
-                   f"+verilator+rand+reset+2 +verilator+coverage+file+{data_dir}/{{test}}.dat")
         runner = [sys.executable, RUNNER, "--label", f"coverage {opts.block}", "--list", opts.list,
                   "--known", opts.known, "--logdir", os.path.join(opts.out, "logs"),
                   "--jobs", str(opts.jobs), "--builds", opts.builds,
-                  "--default-setw", opts.default_setw, "--", command]
+                  "--default-setw", opts.default_setw, "--data-dir", opts.data_dir,
+                  "--record", opts.record, "--", opts.command]
         # Captured, so that a parallel make prints each block in one piece
         result = subprocess.run(runner, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         say(result.stdout.rstrip("\n"))
-        if result.returncode != 0:
-            problems.append("tests failed under coverage")
+        entries, stale = recorded_tests(opts.record, tests, opts.command, opts.data_dir,
+                                        opts.default_setw)
+        if entries is None:
+            print("\n".join(report))
+            print(f"coverage {opts.block}: FAILED: the run left no usable data: {stale}")
+            return 1
+
+    known = read_known(opts.known)
+    failed = [e for e in entries if not e["passed"] and e["name"] not in known]
+    for entry in failed:
+        say(f"coverage {opts.block}: {entry['name']} failed (exit {entry['exit']}, "
+            f"see {entry['log']})")
+    if failed:
+        problems.append(f"{len(failed)} tests failed under coverage")
 
     # Merge
-    data_files = sorted(glob.glob(os.path.join(data_dir, "*.dat")))
+    data_files = [e["data"] for e in entries if e["data_sha256"] is not None]
     if not data_files:
         print("\n".join(report))
         print(f"coverage {opts.block}: FAILED: no coverage data written")
