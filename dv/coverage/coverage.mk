@@ -58,8 +58,9 @@ COV_HN_RUN_OPTS = --data-dir $(COV_DIR)/hn/data --record $(COV_DIR)/hn/run.json
 
 .PHONY: coverage coverage-slice coverage-hn
 
-# A block that fails must not stop the other's run, so both go to a make -k
-coverage:
+# A block that fails must not stop the other's run, so both go to a make -k.
+# Test targets named in the same make call write the same data, so they go first.
+coverage: | $(filter test test-slice test-hn test-verilator test-hn-verilator,$(MAKECMDGOALS))
 	$(MAKE) -k coverage-slice coverage-hn
 
 $(COV_DIR)/slice/vl_%/Vtb_slc: $(COV_SRCS)

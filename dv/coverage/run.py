@@ -231,6 +231,10 @@ def main():
             return 1
 
     known = read_known(opts.known)
+    for entry in entries:
+        if not entry["passed"] and entry["name"] in known:
+            say(f"coverage {opts.block}: {entry['name']} failed as listed "
+                f"({known[entry['name']]})")
     failed = [e for e in entries if not e["passed"] and e["name"] not in known]
     for entry in failed:
         say(f"coverage {opts.block}: {entry['name']} failed (exit {entry['exit']}, "
