@@ -169,12 +169,21 @@ Weaknesses
   figure unchanged. The requirements leave the reset value open, but the
   specification states 512, so the change waits for a release that changes
   the learning unit, its specification and its layout together.
-* CI is close to its limit on a two-core machine. ``bash .ci/run`` limited
-  to two cores, beside another run on the other six, passed in 89 minutes
-  without the two random-order scan tests, which add a few minutes. The
-  coverage step runs the Verilator
-  test lists of both blocks a second time, with coverage on, which is the
-  first place to save time.
+* Two-core CI times have varied widely. ``bash .ci/run`` limited to two
+  cores passed in 31 minutes at commit 5a30dca. An earlier run at 69ed4de,
+  beside a six-core run of the script on the other cores, took 89 minutes,
+  72 of them up to the end of coverage, where the same steps took 28.8
+  minutes at 6e4f583 in a later measurement. We have not traced that
+  difference. Scaled by it, the run at 5a30dca would take about 80 minutes,
+  still inside the limit of 120. The steps of each run are given in the
+  README (Measured results).
+* The Verilator runs of the slice's ``SET_W`` 7 tests and of the home
+  node's ``SET_W`` 2 tests in ``make test`` use the coverage builds, which
+  add the coverage counters and the cover modules and compile the home
+  node's evaluation code at ``-O1``. CI therefore never runs those tests on
+  the plain test builds of those sizes, and a fault that shows only there
+  would not be seen. The slice's plain ``SET_W`` 7 build is still made by
+  ``make test-long``.
 * The full slice is synthesized and timed (``make synth``: +124.9 ps by the
   layout estimate, -700 ps before repair of wide nets) but not laid out.
   Only the 128 KiB build is laid out, unit by unit, so the wiring between
@@ -259,10 +268,11 @@ Weaknesses:
   are live together carry the same line and class. No simulation checker
   asserts this, though it holds whenever a slot has one slice access at a
   time, as the specification requires.
-* The home node testbench is compiled without C++ optimization, to keep its
-  two builds short in CI. Its tests run about three times slower for it.
-  The testbench of the home node in front of the slice is compiled the
-  same way.
+* The home node's test builds are compiled without C++ optimization, to
+  keep them short in CI. Their tests run about three times slower for it.
+  In CI only the full-size one is built, because the ``SET_W`` 2 tests run
+  on the coverage build. The testbench of the home node in front of the
+  slice is compiled without optimization too.
 * The unit testbenches of ``dv/hn/unit`` run with ``make unit``, outside CI.
 * The retire test, ``hn_retire_timing``, times each retire with no other
   transaction of its class active and no other retire near it, so a

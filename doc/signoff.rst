@@ -27,10 +27,21 @@ builds and runs the two side by side. ``make coverage`` runs both blocks
 through ``make -k``, so that a block that fails does not stop the other's
 report, and it fails when either block does. Each build is the block's top-level
 testbench compiled with Verilator ``--coverage-line --coverage-user``, with
-the block's cover module added. ``dv/coverage/run.py`` then runs the block's
-test list at that size with the same runner and plusargs as ``make test``,
-merges the data files with ``verilator_coverage --write`` and reads the
-merged file itself.
+the block's cover module added.
+
+``make test`` runs the block's tests of that size on the coverage build, so
+in CI each of them runs once in Verilator and leaves its data file. The
+test runner writes ``run.json`` beside the data, with each test's command,
+result and log, the SHA-256 of the binary that ran it and that of the data
+file it left. ``dv/coverage/run.py`` takes that data only when the record
+holds every test of the current list at that size, with the same plusargs
+and command, and both digests still match the files. Otherwise it says why
+and runs the list itself with the same runner and plusargs, so ``make
+coverage`` also works on its own. An edit to the RTL or the testbench
+rebuilds the binary, and a new binary sends the list back to run. A test
+that failed in the recorded run fails the coverage target as well, unless
+the known-issues list names it. The data files are then merged with
+``verilator_coverage --write``, and ``run.py`` reads the merged file itself.
 
 ==========  ===============  ==========================  =====================
 Block       Build            Files counted               Tests
@@ -41,16 +52,18 @@ home node   ``tb_hn``,       ``rtl/atc_hn*.v``           ``dv/hn/tests/list.txt`
             ``SET_W`` 2                                  at ``SET_W`` 2
 ==========  ===============  ==========================  =====================
 
-Tests of another size are skipped and named as skipped in the output: the
-slice's ``random_multi.full_size`` and ``regs.full_size``, and the home
+Tests of another size run on the plain test builds in ``make test`` and are
+not measured. When ``run.py`` runs a list itself, it names them as skipped:
+the slice's ``random_multi.full_size`` and ``regs.full_size``, and the home
 node's ``hn_smoke.full_size`` and ``hn_random.full_size``. A slice coverage
 build took over eight minutes with three jobs, and with both sizes measured
 the full-size tests added no line, branch or cover point. The home node's
 evaluation code is compiled at ``-O1`` and the rest at ``-O0``, where its
 test build has ``-O0`` throughout. That doubles the build time (7.6
 processor minutes instead of 3.4) and makes the tests five times faster
-(``hn_perf_cmp`` in 12 s instead of 62 s), which saves about a sixth of the
-processor time. The files that both blocks use
+(``hn_perf_cmp`` in 12 s instead of 62 s). Since ``make test`` runs the
+``SET_W`` 2 tests on this build, no target makes the ``-O0`` test build of
+that size any more. The files that both blocks use
 (the RAM, SECDED, holding buffer and quota modules) are counted with the
 slice only.
 
@@ -174,6 +187,11 @@ a test that moved. We have not traced which. The ``bash .ci/run`` at commit
 c02df3c (six cores) measured the same: 1858 of 1891 lines, 687 of 688
 branches and 49 of 49 cover points over 84 tests, of which
 ``repl_scan.drrip_shuffled`` failed as listed.
+
+On two cores, ``make coverage`` at 6e4f583, which ran both lists itself, and
+at 5a30dca, which merged the data of ``make test``, gave the same figures
+for both blocks, the same missed lines and branches, and merged data files
+with the same points and counts.
 
 Home node results
 ~~~~~~~~~~~~~~~~~

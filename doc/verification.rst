@@ -121,8 +121,8 @@ no initial value inside the slice.
 
 CI runs the tests of ``dv/tests/list.txt`` through ``make test`` in
 Verilator, and all of them but the 29 of ``dv/tests/event_long.txt`` in the
-event simulator, and the same list again at ``SET_W`` 7 under ``make
-coverage``. ``make test-long`` runs those 29 in the event simulator. The mutants take their tests from that list too.
+event simulator. The ``SET_W`` 7 tests run in Verilator on the coverage
+build, whose data ``make coverage`` then merges. ``make test-long`` runs those 29 in the event simulator. The mutants take their tests from that list too.
 The long runs are in ``dv/tests/long.txt`` and run only with ``make
 test-long``: the full-size exact runs, the PDP loops over 24 and 40 lines,
 and the isolation variants at twice the specified load. Every feature they

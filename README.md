@@ -78,7 +78,7 @@ CI.
 | `make test-long` | the slice's long runs of `dv/tests/long.txt` in both simulators, and the tests of `dv/tests/event_long.txt` in the event simulator (outside CI) |
 | `make unit` | the unit testbenches of `dv/unit`, built and run in Verilator (outside CI) |
 | `make elab` | elaboration checks for latches, loops and undriven or multiply driven nets, on the slice and the home node |
-| `make coverage` | line and branch coverage of the slice and of the home node over their test lists, and each block's cover points (`make coverage-slice` and `make coverage-hn` for one block) |
+| `make coverage` | line and branch coverage of the slice and of the home node over their test lists, and each block's cover points (`make coverage-slice` and `make coverage-hn` for one block). It merges the data that `make test` left when that data is still current, and runs the lists otherwise |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, the home node's included |
 | `make formal-hn` | the proofs of the home node's memory manager alone (also part of `make formal`) |
 | `make formal-hn-long` | the full-size proof of the home node's memory manager and a bounded run of its port properties (outside CI) |
@@ -91,7 +91,10 @@ CI.
 
 CI runs `bash .ci/run`, which calls `make lint`, `make test`, `make elab`,
 `make coverage`, `make formal` and `make mutants`. The tools that run each
-step, and their versions, are listed in `tools/README.rst`.
+step, and their versions, are listed in `tools/README.rst`. In `make test`
+the slice's `SET_W` 7 tests and the home node's `SET_W` 2 tests run in
+Verilator on the coverage builds, so `make coverage` only checks and merges
+their data in CI (Sign-off, Coverage).
 
 ## Home node
 
@@ -207,18 +210,21 @@ The register maps for software are `sw/atc_slc_regs.h` and
 
 `make synth`, `make synth-hn`, `make pnr`, `make unit`, `make test-long`,
 `make formal-hn-long` and the Murphi models run outside CI.
-The last `bash .ci/run` in a clean clone with an empty HOME passed in 55
-minutes on six cores (`taskset -c 2-7`) at commit c02df3c, with the RTL and tests
-that land here; only documents, tool log excerpts and a comment in a test
-list changed after it. A
-run of the same script limited to two cores (`taskset -c 0,1`), on commit
-69ed4de (the same RTL, without the two random-order scan tests) and beside
-that six-core run, passed in 89 minutes (72 up to the end of coverage,
-then 6 for the proofs and 14 for the mutants). The two scan tests add a few
-minutes of Verilator runs to that, so a two-core CI run is near 95 of its
-120 minutes. The slice's layout, equivalence and gate-level figures are those
-of `make pnr` at commit c5dd64a, whose slice RTL, constraints and layout
-settings are the ones that land; `make pnr` at c02df3c found them up to
+The last `bash .ci/run` in a clean clone with an empty HOME ran at commit
+5a30dca, limited to two cores (`taskset -c 0,1`), and passed in 31 minutes.
+`make test` took 21 of them, `make coverage` 3 seconds, the proofs 2.6
+minutes and the mutants 6.7. After that commit only documents, one report
+line of the coverage script and the order of `make coverage` behind test
+targets of the same make call changed. The steps up to coverage, run one by
+one in the same way, took 28.8 minutes at 6e4f583, where coverage still ran
+the Verilator lists a second time, and 20.2 minutes at 5a30dca. With the
+proofs and mutants, run the same way, the steps at 6e4f583 added up to 38
+minutes. An earlier
+two-core run of the script at 69ed4de, beside a six-core run on the other
+cores, took 89 minutes (see the known-issues list). The slice's layout,
+equivalence and gate-level figures are those of `make pnr` at commit
+c5dd64a, whose slice RTL, constraints and layout settings are the ones that
+land; `make pnr` at c02df3c found them up to
 date and passed the gate-level run again. `make synth` ran at c5dd64a and
 `make synth-hn` at 4e7eb3b, whose home node RTL is the one that lands. The
 command lines and results of each run are in `tools/logs`. The synthesis
