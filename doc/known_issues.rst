@@ -170,13 +170,12 @@ Weaknesses
   specification states 512, so the change waits for a release that changes
   the learning unit, its specification and its layout together.
 * Two-core CI times have varied widely. ``bash .ci/run`` limited to two
-  cores passed in 31 minutes at commit 5a30dca. An earlier run at 69ed4de,
-  beside a six-core run of the script on the other cores, took 89 minutes,
-  72 of them up to the end of coverage, where the same steps took 28.8
-  minutes at 6e4f583 in a later measurement. We have not traced that
-  difference. Scaled by it, the run at 5a30dca would take about 80 minutes,
-  still inside the limit of 120. The steps of each run are given in the
-  README (Measured results).
+  cores passed in 34 minutes at commit 7278d8f and in 31 at 5a30dca. An
+  earlier run at 69ed4de, beside a six-core run of the script on the other
+  cores, took 89 minutes, 72 of them up to the end of coverage, where the
+  same steps took 28.8 minutes at 6e4f583 in a later measurement on a
+  quiet machine. We have not traced that difference. Scaled by it, a run
+  now would take about 85 minutes, still inside the limit of 120.
 * The Verilator runs of the slice's ``SET_W`` 7 tests and of the home
   node's ``SET_W`` 2 tests in ``make test`` use the coverage builds, which
   add the coverage counters and the cover modules and compile the home

@@ -186,7 +186,8 @@ than in the table is in ``atc_learn.v`` (56 of 88) and was reached only by
 a test that moved. We have not traced which. The ``bash .ci/run`` at commit
 c02df3c (six cores) measured the same: 1858 of 1891 lines, 687 of 688
 branches and 49 of 49 cover points over 84 tests, of which
-``repl_scan.drrip_shuffled`` failed as listed.
+``repl_scan.drrip_shuffled`` failed as listed, and so did the one at
+7278d8f (two cores), from the data that ``make test`` left.
 
 On two cores, ``make coverage`` at 6e4f583, which ran both lists itself, and
 at 5a30dca, which merged the data of ``make test``, gave the same figures
@@ -197,8 +198,8 @@ Home node results
 ~~~~~~~~~~~~~~~~~
 
 Measured by ``make coverage`` in ``bash .ci/run`` (a clean clone with an
-empty HOME, six cores, commit c02df3c), over the 50 tests of the ``SET_W`` 2
-build. The three full-size tests of the list are skipped. The
+empty HOME, two cores, commit 7278d8f), over the 52 tests of the ``SET_W`` 2
+build, from the data that ``make test`` left. The three full-size tests of the list are skipped. The
 slice's figures are those of the table above, with all 49 of its points
 hit.
 

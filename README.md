@@ -210,22 +210,18 @@ The register maps for software are `sw/atc_slc_regs.h` and
 
 `make synth`, `make synth-hn`, `make pnr`, `make unit`, `make test-long`,
 `make formal-hn-long` and the Murphi models run outside CI.
-The last `bash .ci/run` in a clean clone with an empty HOME ran at commit
-5a30dca, limited to two cores (`taskset -c 0,1`), and passed in 31 minutes.
-`make test` took 21 of them, `make coverage` 3 seconds, the proofs 2.6
-minutes and the mutants 6.7. After that commit only documents, one report
-line of the coverage script and the order of `make coverage` behind test
-targets of the same make call changed. The steps up to coverage, run one by
-one in the same way, took 28.8 minutes at 6e4f583, where coverage still ran
-the Verilator lists a second time, and 20.2 minutes at 5a30dca. With the
-proofs and mutants, run the same way, the steps at 6e4f583 added up to 38
-minutes. An earlier
-two-core run of the script at 69ed4de, beside a six-core run on the other
-cores, took 89 minutes (see the known-issues list). The slice's layout,
-equivalence and gate-level figures are those of `make pnr` at commit
-c5dd64a, whose slice RTL, constraints and layout settings are the ones that
-land; `make pnr` at c02df3c found them up to
-date and passed the gate-level run again. `make synth` ran at c5dd64a and
+The last `bash .ci/run` in a clean clone with an empty HOME passed at commit
+7278d8f, limited to two cores (`taskset -c 0,1`), in 34 minutes. `make lint`
+took half a minute, `make test` 22 minutes, `make coverage` 3 seconds (it
+merged the data of `make test`), `make formal` 3.8 minutes and `make
+mutants` 7.6. After that commit only the documents that quote this run
+changed: this paragraph, the known-issues entry on CI time and the coverage
+runs named in the sign-off record. With coverage still running the Verilator lists a
+second time, the steps up to coverage took 28.8 minutes at 6e4f583, run one
+by one on the same two cores. The slice's layout, equivalence and
+gate-level figures are those of `make pnr` at commit c5dd64a, whose slice
+RTL, constraints and layout settings are the ones that land; `make pnr` at
+c02df3c found them up to date and passed the gate-level run again. `make synth` ran at c5dd64a and
 `make synth-hn` at 4e7eb3b, whose home node RTL is the one that lands. The
 command lines and results of each run are in `tools/logs`. The synthesis
 slack is the tool's estimate including the buffers, wires and clock tree that
