@@ -31,6 +31,12 @@ def setw_of(args, default):
     return default
 
 
+def in_builds(tests, builds, default):
+    """Tests of the SET_W builds named in a space- or comma-separated list."""
+    wanted = set(re.split(r"[\s,]+", builds.strip()))
+    return [t for t in tests if setw_of(t[1], default) in wanted]
+
+
 def read_known(path):
     """Test entries of the known-issues list: lines of the form
     ``* ``name``: reason``; other entries are not tests."""
@@ -107,9 +113,9 @@ def main():
         tests = [t for t in tests if t[0] in wanted]
     skipped = []
     if opts.builds:
-        builds = set(re.split(r"[\s,]+", opts.builds.strip()))
-        skipped = [t for t in tests if setw_of(t[1], opts.default_setw) not in builds]
-        tests = [t for t in tests if t not in skipped]
+        kept = in_builds(tests, opts.builds, opts.default_setw)
+        skipped = [t for t in tests if t not in kept]
+        tests = kept
     known = read_known(opts.known)
     os.makedirs(opts.logdir, exist_ok=True)
     if opts.data_dir:

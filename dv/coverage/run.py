@@ -15,7 +15,7 @@ import time
 HERE = os.path.dirname(os.path.abspath(__file__))
 RUNNER = os.path.join(HERE, "..", "run_tests.py")
 sys.path.insert(0, os.path.join(HERE, ".."))
-from run_tests import digest, read_known, read_list, setw_of  # noqa: E402
+from run_tests import digest, in_builds, read_known, read_list, setw_of  # noqa: E402
 
 
 def read_points(path):
@@ -194,8 +194,7 @@ def main():
 
     tests = read_list(opts.list)
     if opts.builds:
-        builds = set(re.split(r"[\s,]+", opts.builds.strip()))
-        tests = [t for t in tests if setw_of(t[1], opts.default_setw) in builds]
+        tests = in_builds(tests, opts.builds, opts.default_setw)
     if not tests:
         print(f"coverage {opts.block}: FAILED: no tests of builds {opts.builds} in {opts.list}")
         return 1
