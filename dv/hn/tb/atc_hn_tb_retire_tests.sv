@@ -66,22 +66,20 @@ package atc_hn_tb_retire_tests_pkg;
     function longint expected_retire(int home_id, longint since);
       due_cycle = -1;
       last_event = "none";
-      foreach (env.srsp_log[i])
-        if (env.srsp_log[i].id == home_id && env.srsp_log[i].cycle >= since)
-          count_event(env.srsp_log[i].cycle + 3, "snoop response");
+      count_log(env.srsp_log, home_id, since, 3, "snoop response");
       foreach (env.r_log[i])
         if (env.r_log[i].addr == 48'(home_id) && env.r_log[i].cycle >= since)
           count_event(env.r_log[i].cycle + 1, "R");
-      foreach (env.b_log[i])
-        if (env.b_log[i].id == home_id && env.b_log[i].cycle >= since)
-          count_event(env.b_log[i].cycle + 1, "B");
-      foreach (env.cmp_log[i])
-        if (env.cmp_log[i].id == home_id && env.cmp_log[i].cycle >= since)
-          count_event(env.cmp_log[i].cycle + 1, "completion");
-      foreach (env.ack_log[i])
-        if (env.ack_log[i].id == home_id && env.ack_log[i].cycle >= since)
-          count_event(env.ack_log[i].cycle + 2, "CompAck");
+      count_log(env.b_log, home_id, since, 1, "B");
+      count_log(env.cmp_log, home_id, since, 1, "completion");
+      count_log(env.ack_log, home_id, since, 2, "CompAck");
       return due_cycle;
+    endfunction
+
+    // Every handshake of a log with this home ID since a cycle counts after a delay
+    function void count_log(ref atc_hn_seen log[$], input int home_id, input longint since, input int delay,
+                            input string what);
+      foreach (log[i]) if (log[i].id == home_id && log[i].cycle >= since) count_event(log[i].cycle + delay, what);
     endfunction
 
     function int home_id_of(atc_hn_request t);
@@ -89,19 +87,22 @@ package atc_hn_tb_retire_tests_pkg;
       return -1;
     endfunction
 
-    function longint cmp_cycle(int home_id);
-      foreach (env.cmp_log[i]) if (env.cmp_log[i].id == home_id) return env.cmp_log[i].cycle;
+    // First handshake of a log with this home ID, -1 if none
+    function longint first_cycle(ref atc_hn_seen log[$], input int home_id);
+      foreach (log[i]) if (log[i].id == home_id) return log[i].cycle;
       return -1;
+    endfunction
+
+    function longint cmp_cycle(int home_id);
+      return first_cycle(env.cmp_log, home_id);
     endfunction
 
     function longint ack_cycle(int home_id);
-      foreach (env.ack_log[i]) if (env.ack_log[i].id == home_id) return env.ack_log[i].cycle;
-      return -1;
+      return first_cycle(env.ack_log, home_id);
     endfunction
 
     function longint b_cycle(int home_id);
-      foreach (env.b_log[i]) if (env.b_log[i].id == home_id) return env.b_log[i].cycle;
-      return -1;
+      return first_cycle(env.b_log, home_id);
     endfunction
 
     // Requests issued after this go out in the next cycle, which tick records
