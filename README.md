@@ -214,9 +214,13 @@ The last `bash .ci/run` in a clean clone with an empty HOME passed at commit
 7278d8f, limited to two cores (`taskset -c 0,1`), in 34 minutes. `make lint`
 took half a minute, `make test` 22 minutes, `make coverage` 3 seconds (it
 merged the data of `make test`), `make formal` 3.8 minutes and `make
-mutants` 7.6. After that commit only the documents that quote this run
-changed: this paragraph, the known-issues entry on CI time and the coverage
-runs named in the sign-off record. With coverage still running the Verilator lists a
+mutants` 7.6. After that commit the documents that quote this run changed
+(this paragraph, the known-issues entry on CI time and the coverage runs
+named in the sign-off record), and two refactors with the same checks: the
+test runner's and the coverage script's choice of tests by build, and the
+log searches of `hn_retire_timing`. After them `make coverage-hn` (which
+ran the home node's `SET_W` 2 list) and the home node list in the event
+simulator passed, and the full script was not run again. With coverage still running the Verilator lists a
 second time, the steps up to coverage took 28.8 minutes at 6e4f583, run one
 by one on the same two cores. The slice's layout, equivalence and
 gate-level figures are those of `make pnr` at commit c5dd64a, whose slice
